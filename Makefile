@@ -1,0 +1,81 @@
+# Goethite-XATTN build and test entry points. Tool commands are in tools/.
+
+include tools/tools.mk
+
+SEED ?= 1
+# wall-clock limit of one test run, seconds; a run cut off by it fails
+TEST_TIMEOUT ?= 900
+BUILD ?= build
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+# DESIGN
+RTL_LIST := rtl/gxa.f
+ASSERT_LIST := rtl/assert.f
+
+# units linted and elaborated on their own until the top level runs
+UNIT_TOPS := gxa_fifo gxa_skid
+
+# self-checking tests, each a folder dv/unit/NAME or dv/top/NAME with files.f
+# and a testbench module tb_NAME
+UNIT_TESTS := fifo
+TOP_TESTS :=
+# failing tests kept in the suite, each listed in the README's known issues
+KNOWN_FAIL :=
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+
+.PHONY: all lint elab test model formal synth clean tools-check
+
+all: lint elab test
+
+# LINT
+lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(UNIT_TOPS)))
+
+$(BUILD)/lint/%.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(LINT_VERILATOR) rtl/lint.vlt -f $(RTL_LIST) --top-module $*
+	$(LINT_VERILATOR) +define+GXA_REDUCED rtl/lint.vlt -f $(RTL_LIST) --top-module $*
+	$(LINT_SLANG) -f $(RTL_LIST) --top $*
+	$(LINT_SLANG) -DGXA_REDUCED -f $(RTL_LIST) --top $*
+	@touch $@
+
+# ELABORATION
+elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(UNIT_TOPS)))
+
+$(BUILD)/elab/%.ok: FORCE
+	@mkdir -p $(dir $@)
+	$(ELAB_CHECK) --top $* -f $(RTL_LIST) > $(BUILD)/elab/$*.log 2>&1 || (cat $(BUILD)/elab/$*.log; exit 1)
+	@touch $@
+
+# TESTS
+test:
+	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
+	@$(MAKE) -k --no-print-directory $(addprefix $(BUILD)/test/,$(addsuffix .status,$(ALL_TESTS))) || true
+	@dv/summarize.sh $(BUILD)/test "$(ALL_TESTS)" "$(KNOWN_FAIL)"
+
+test-%:
+	@mkdir -p $(BUILD)/test
+	@rm -f $(BUILD)/test/$*.status
+	@$(MAKE) --no-print-directory $(BUILD)/test/$*.status || true
+	@dv/summarize.sh $(BUILD)/test "$*" ""
+
+$(BUILD)/test/%.status:
+	@mkdir -p $(BUILD)/test
+	@dir=$$(ls -d dv/unit/$* dv/top/$* 2>/dev/null | head -n 1); \
+	if [ -z "$$dir" ]; then echo "FAIL no test folder" > $@; exit 1; fi; \
+	timeout $(TEST_TIMEOUT) $(SIM_RUN) $(SIM_FLAGS) -f $$dir/files.f --top tb_$* \
+	  > $(BUILD)/test/$*.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/test/$*.log; then echo PASS > $@; \
+	else echo "FAIL exit $$rc" > $@; fi
+
+# PROTOCOL MODEL, outside CI
+model:
+	$(MAKE) -C dv/model
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:
+
+tools-check:
+	@for tool in $(TOOLS_NEEDED); do command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done

@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/assert.f
+dv/unit/fifo/tb_fifo.sv

@@ -1,0 +1,2 @@
+rtl/assert/gxa_handshake_chk.sv
+rtl/assert/gxa_fifo_chk.sv

@@ -1,0 +1,65 @@
+// RAM with one read and one write port and one cycle of read latency, mapped to ASAP7 register files where the shape fits.
+module gxa_ram_1r1w #(
+    parameter int unsigned Depth = 128,
+    parameter int unsigned Width = 64,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input  logic             clk,
+    input  logic             rd_en,
+    input  logic [AddrW-1:0] rd_addr,
+    output logic [Width-1:0] rd_data,
+    input  logic             wr_en,
+    input  logic [AddrW-1:0] wr_addr,
+    input  logic [Width-1:0] wr_data
+);
+
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam bit UseMacro = (Depth * Width > 4096) && (Width % MacroWidth == 0) &&
+      (Depth % MacroDepth == 0);
+
+  // A read of the address being written returns the old contents.
+`ifdef GXA_ASAP7_MACROS
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Rows = Depth / MacroDepth;
+    localparam int unsigned BankW = (Rows > 1) ? $clog2(Rows) : 1;
+    logic [Rows-1:0][Width-1:0] bank_data;
+    logic [BankW-1:0] rd_bank_q;
+
+    always_ff @(posedge clk) begin
+      if (rd_en) rd_bank_q <= BankW'(rd_addr >> $clog2(MacroDepth));
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      for (genvar col = 0; col < Width / MacroWidth; col++) begin : g_col
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (rd_en && (rd_addr / MacroDepth == row)),
+            .raddr_in (rd_addr[$clog2(MacroDepth)-1:0]),
+            .rdata_out(bank_data[row][col*MacroWidth+:MacroWidth]),
+            .wen_in   (wr_en && (wr_addr / MacroDepth == row)),
+            .waddr_in (wr_addr[$clog2(MacroDepth)-1:0]),
+            .wdata_in (wr_data[col*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}})
+        );
+      end
+    end
+
+    assign rd_data = bank_data[rd_bank_q];
+  end else begin : g_model
+`else
+  if (1) begin : g_model
+`endif
+    logic [Width-1:0] mem[Depth];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) mem[wr_addr] <= wr_data;
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) rd_data <= mem[rd_addr];
+    end
+  end
+
+endmodule
