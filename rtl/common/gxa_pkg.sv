@@ -299,6 +299,21 @@ package gxa_pkg;
   // client: for key and value rows it holds the tile buffer, first token row,
   // neighbor slot and so on (see the gather).
   localparam int unsigned RdInfoW = 24;
+  // key and value rows: tile buffer [23], first token row of the burst
+  // [22:17], neighbor slot [16:12], scale entry [11:10], chunk row of the
+  // first row [7:0]
+  localparam int unsigned InfoRowBuf = 23;
+  localparam int unsigned InfoRowToken = 17;  // 6 bits
+  localparam int unsigned InfoRowNbr = 12;  // 5 bits
+  localparam int unsigned InfoRowScale = 10;  // 2 bits
+  localparam int unsigned InfoRowChunkRow = 0;  // 8 bits
+  // INT8 scale vectors: scale entry [23:22], neighbor slot [21:17], head
+  // [16:13], beat of the vector that the burst starts at [12:9]
+  localparam int unsigned InfoScaleEntry = 22;  // 2 bits
+  localparam int unsigned InfoScaleNbr = 17;  // 5 bits
+  localparam int unsigned InfoScaleHead = 13;  // 4 bits
+  localparam int unsigned InfoScaleBeat = 9;  // 4 bits
+  localparam int unsigned ScaleEntries = 4;  // scale vectors a port holds
   typedef struct packed {
     logic [JobSlotW-1:0] slot;
     rd_client_e          client;
@@ -318,7 +333,6 @@ package gxa_pkg;
     logic                last;
     logic [1:0]          resp;
     logic                poison;
-    logic                dropped;  // beat of an ended job, data not valid
   } rd_beat_t;
 
   // ---------------------------------------------------------------------------
@@ -338,21 +352,6 @@ package gxa_pkg;
     logic                  tile_buf;  // which of the two tile buffers
   } ticket_t;
 
-  // job parameters that the compute units hold for the running job
-  typedef struct packed {
-    logic [JobSlotW-1:0] slot;
-    logic [31:0]         seq;
-    fp32_t               score_scale;
-    logic [7:0]          head_dim;
-    logic [7:0]          query_count;
-    logic [7:0]          head_count;
-    kv_fmt_e             kv_fmt;
-    out_fmt_e            out_fmt;
-    mode_e               mode;
-    logic                nan_propagate;
-    logic [63:0]         out_base;
-    logic [63:0]         out_size;
-  } job_cfg_t;
 
   // ---------------------------------------------------------------------------
   // HELPERS

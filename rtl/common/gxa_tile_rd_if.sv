@@ -16,6 +16,7 @@ interface gxa_tile_rd_if;
   logic [TokenW-1:0]           rd_token;
   logic [DimLanes-1:0][15:0]   rd_data;  // BF16 elements
   logic                        rd_mask;
+  logic                        rd_nbr_masked;
   logic                        rd_nonfinite;
   logic [NeighborW-1:0]        rd_nbr;
   fp32_t                       rd_scale;
@@ -27,12 +28,12 @@ interface gxa_tile_rd_if;
   logic [1:0]                  landed;  // per buffer
 
   modport reader(
-      output rd_en, output rd_buf, output rd_token, input rd_data, input rd_mask,
+      output rd_en, output rd_buf, output rd_token, input rd_data, input rd_mask, input rd_nbr_masked,
       input rd_nonfinite, input rd_nbr, input rd_scale, output release_en,
       output release_buf, output release_token, input landed
   );
   modport tile(
-      input rd_en, input rd_buf, input rd_token, output rd_data, output rd_mask,
+      input rd_en, input rd_buf, input rd_token, output rd_data, output rd_mask, output rd_nbr_masked,
       output rd_nonfinite, output rd_nbr, output rd_scale, input release_en,
       input release_buf, input release_token, output landed
   );

@@ -18,18 +18,19 @@ interface gxa_tile_wr_if;
   logic [AxiDataW-1:0]      data;  // 32 BF16 elements
   logic                     side_write;  // row complete, write its side band
   logic                     side_mask;  // row masked
+  logic                     side_nbr_masked;  // whole neighbor masked for this head
   logic                     side_nonfinite;  // passed on under the NaN policy
   logic [NeighborW-1:0]     side_nbr;
   fp32_t                    side_scale;  // INT8 row scale, 1.0 otherwise
 
   modport dequant(
       output valid, output buf_sel, output token, output segment, output data_write,
-      output data, output side_write, output side_mask, output side_nonfinite,
+      output data, output side_write, output side_mask, output side_nbr_masked, output side_nonfinite,
       output side_nbr, output side_scale, input ready
   );
   modport tile(
       input valid, input buf_sel, input token, input segment, input data_write,
-      input data, input side_write, input side_mask, input side_nonfinite,
+      input data, input side_write, input side_mask, input side_nbr_masked, input side_nonfinite,
       input side_nbr, input side_scale, output ready
   );
 endinterface

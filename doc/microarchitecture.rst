@@ -1,0 +1,240 @@
+Microarchitecture
+=================
+
+The engine runs one job at a time through a fixed pipeline on one clock. A
+job's descriptor is fetched from the job ring and checked, its neighbor list is
+fetched and checked, and then the sequencer walks the heads. For each head the
+query block is loaded, the key and value rows of every unmasked neighbor stream
+in as 64-token tiles, and every tile passes through the score array, the online
+softmax and the value accumulator once per query group of 8 queries. At the end
+of the head the accumulator rows are normalized and written out. The job ends
+in one completion record.
+
+This note fixes the boundaries between units. What is seen at the ports and
+registers is in the interface specification.
+
+Units and files
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - modules
+     - file list
+   * - shared definitions
+     - gxa_pkg, interfaces, gxa_fifo, gxa_skid, gxa_ram_1rw, gxa_ram_1r1w
+     - rtl/common.f
+   * - register file, rings, completion, descriptors, write path
+     - gxa_csr, gxa_ring_ctrl, gxa_completion, gxa_irq, gxa_desc_fetch,
+       gxa_desc_check, gxa_write_master
+     - rtl/ctrl.f
+   * - read engine
+     - gxa_read_port
+     - rtl/read.f
+   * - gather and query buffer
+     - gxa_gather, gxa_query_buf
+     - rtl/gather.f
+   * - dequantize and tile buffer
+     - gxa_dequant, gxa_scale_buf, gxa_tile_buf
+     - rtl/dequant.f
+   * - score array and softmax
+     - gxa_sum_tree, gxa_score_array, gxa_exp2, gxa_softmax
+     - rtl/score.f
+   * - value accumulator and normalizer
+     - gxa_fp32_add, gxa_fp32_mul, gxa_value_lane, gxa_value_acc, gxa_recip,
+       gxa_normalizer
+     - rtl/acc.f
+   * - sequencer and top level
+     - gxa_sequencer, gxa_beat_demux, gxa_top
+     - rtl/seq.f, rtl/gxa.f
+
+Assertion checkers sit in rtl/assert/ and are bound into the units in
+simulation only (rtl/assert.f).
+
+Job broadcast
+-------------
+
+The sequencer holds the running job. Every unit on the job path takes these
+signals from it instead of a copy of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``job_start``
+     - one-cycle pulse when a job starts
+   * - ``job_desc`` (``desc_t``)
+     - the running job's descriptor, steady from ``job_start`` until its result is posted
+   * - ``job_slot``
+     - the running job's slot, its sequence number modulo 4
+   * - ``flush``
+     - one-cycle pulse that drops every piece of work of the running job
+       (abort, timeout, query read error)
+   * - ``idle`` (output of each unit)
+     - the unit holds no work of the running job
+
+After ``flush`` every unit returns to ``idle`` within a bounded number of
+cycles without further input, except that the read ports wait for their
+outstanding bursts (see below). The sequencer posts the result of a flushed job
+only when every unit is idle and neither read port has a burst of that slot
+outstanding.
+
+Reads
+-----
+
+Clients send bursts to a read port through ``gxa_rd_req_if``. A burst is INCR,
+64 bytes a beat, at most 4 beats, and never crosses 4 KiB. Its tag
+(``rd_tag_t``) holds the job slot, the client and 24 bits of client
+information. Port 0 carries descriptors, neighbor lists, part of the queries,
+key scale vectors and key rows. Port 1 carries the other queries, value scale
+vectors and value rows. Each port returns its beats in issue order through
+``gxa_rd_beat_if``, each with its tag, its index in the burst, RRESP and the
+poison bit. ``gxa_beat_demux`` sends each beat to its client by the tag's
+client field. A beat whose client is not ready stalls that port's stream, so a
+request is only issued where its landing place is free or will be freed by
+work that needs no later read.
+
+Each port has these side signals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``drop_slot[4]``
+     - in
+     - bursts of these slots are discarded: their beats are taken from the bus
+       and never delivered, and no new request of these slots is accepted
+   * - ``slot_busy[4]``
+     - out
+     - the slot has a burst outstanding, issued or waiting in the port
+   * - ``timeout_cycles``
+     - in
+     - the TIMEOUT register; zero turns the timer off
+   * - ``timeout_valid``, ``timeout_tag``
+     - out
+     - the oldest burst was unanswered for ``timeout_cycles``; the tag names
+       its job and client
+   * - ``stray_beat``
+     - out
+     - a beat arrived whose ID is not outstanding and was discarded
+
+A timed-out descriptor read ends its own job as DESC_READ_ERROR. Any other
+timeout ends the running job as TIMEOUT.
+
+Tag information
+---------------
+
+The package fixes the layout of the information field for the clients that two
+units share. For key and value rows it holds the tile buffer, the first token
+row of the burst, the neighbor slot, the scale entry and the chunk row of the
+first row. A burst can carry several consecutive rows. For INT8 scale vectors
+it holds the scale entry, the neighbor slot, the head and the beat of the
+vector that the burst starts at. Descriptor, neighbor list and query bursts
+use a layout private to their client.
+
+Token stream and tiles
+----------------------
+
+The gather reads the neighbor list and masks a neighbor whose index is at or
+beyond the table bound, whose bias is non-finite while bias is enabled, or
+whose list beat came back with an error or poison. The token stream of a head
+is the concatenation, in list order, of the chunk rows of every other neighbor.
+Its length is the same for every head, and the gather reports it to the
+sequencer once a job (``stream_valid``, ``stream_tokens``). Tiles are cut every
+64 tokens, so a tile can span neighbors and only the head's last tile is
+partial. A neighbor later masked by its INT8 scales keeps its token slots as
+masked rows.
+
+The gather announces each fill to both tile buffer halves through
+``gxa_fill_if`` (buffer and token count) before issuing its reads, alternating
+buffers tile by tile. A half takes one pending fill a buffer, so the gather
+runs up to one tile ahead of the tile being consumed. In pooled gather no key
+half fill is announced.
+
+Tile buffer
+-----------
+
+Each half (keys and values) has two buffers of 64 rows. Each row has its data
+(128 BF16 elements) and a side band: row masked, neighbor masked for this head,
+non-finite passed on under the NaN policy, neighbor slot and FP32 scale (1.0
+except INT8). The dequant instance of the half writes 32-element segments and
+then the side band. A row can only be written once the previous fill released
+it. ``landed[b]`` of a half is set once every row of buffer b's current fill,
+padding included, has its side band. Padding rows read as masked.
+
+Three readers use ``gxa_tile_rd_if``: the score array reads key rows with their
+side band, the score array reads the value side band (its data is unused), and
+the value accumulator reads value rows with their side band. Each half is
+released row by row by the reader that reads it last: keys by the score array
+and values by the value accumulator, both in the tile's last group.
+
+The score array starts a tile only once both halves of it have landed, so a
+value row's mask is final before any group scores the tile. The value
+accumulator starts a tile once its value half has landed.
+
+Compute tickets
+---------------
+
+The sequencer issues one ticket (``ticket_t``) a group phase, in order head,
+tile, group, and one drain-only ticket after each head's last phase. A head
+with an empty token stream gets one ticket with zero tokens and the first and
+last tile flags set. Tickets pass through the score array, the softmax and the
+value accumulator, each forwarding the ticket with its stream.
+
+Score and probability streams
+-----------------------------
+
+The score array sends one beat a token with the 8 scores and the token's
+combined mask (key row, value row, neighbor or padding). A phase without
+tokens sends one beat with ``token_valid`` clear. The softmax passes the
+combined mask on with the probabilities, and the value lanes gate on it, so a
+row masked on either side never reaches the accumulator.
+
+Per query the score array keeps two sticky flags for the phase: a non-finite
+element in the query (``qflag_input``) and a non-finite score of an unmasked
+token from finite operands (``qflag_result``). The softmax ORs them over the
+head and passes them on with the running sum. The normalizer writes NaN for
+every element of a flagged query.
+
+In pooled gather the score array reads no keys or queries. It sends the value
+masks with zero scores, the softmax sends p = 1 for each unmasked token, and
+the running sum is the count of unmasked rows for mean, and 1.0 (0 when no row
+was unmasked) for sum and max.
+
+Result of a job
+---------------
+
+The sequencer assembles the completion of the running job from these sources
+and posts it to the completion queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - source
+     - signals
+   * - gather
+     - masked neighbor count from index, bias and list errors (each masked
+       entry counts once per head)
+   * - score array
+     - masked row count, neighbors masked by INT8 scales (once per neighbor and
+       head), per-head no-context mask
+   * - dequant (both)
+     - a non-finite element passed on under the NaN policy
+   * - query buffer
+     - a non-finite query element; a query beat with an error or poison
+       (ends the job as QUERY_READ_ERROR)
+   * - normalizer
+     - a non-finite output element of an unflagged query, or a query flagged
+       with a non-finite score
+   * - write master
+     - all data writes of the job acknowledged; first error BRESP
+   * - read ports
+     - timeout, slot drained
+
+Descriptor rejects (DESC_INVALID, DESC_READ_ERROR) are posted by the
+descriptor check directly. A fetched job that is named by an abort before it
+starts is completed as ABORTED by the sequencer without issuing reads.
