@@ -3,6 +3,7 @@
 include tools/tools.mk
 
 SEED ?= 1
+JOBS ?= $(shell nproc)
 # wall-clock limit of one test run, seconds; a run cut off by it fails
 TEST_TIMEOUT ?= 900
 BUILD ?= build
@@ -50,7 +51,7 @@ $(BUILD)/elab/%.ok: FORCE
 # TESTS
 test:
 	@rm -rf $(BUILD)/test && mkdir -p $(BUILD)/test
-	@$(MAKE) -k --no-print-directory $(addprefix $(BUILD)/test/,$(addsuffix .status,$(ALL_TESTS))) || true
+	@$(MAKE) -k -j$(JOBS) --no-print-directory $(addprefix $(BUILD)/test/,$(addsuffix .status,$(ALL_TESTS))) || true
 	@dv/summarize.sh $(BUILD)/test "$(ALL_TESTS)" "$(KNOWN_FAIL)"
 
 test-%:
