@@ -20,7 +20,7 @@ PNR_EXE = /usr/local/bin/laypnr
 
 # open tools
 LINT_VERILATOR = verilator --lint-only -Wall
-LINT_SLANG = slang --quiet
+LINT_SLANG = slang --quiet --allow-toplevel-iface-ports
 FORMAL = sby
 
 # every tool above must be on PATH; a missing one fails the build
