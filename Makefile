@@ -14,11 +14,13 @@ RTL_LIST := rtl/gxa.f
 ASSERT_LIST := rtl/assert.f
 
 # units linted and elaborated on their own until the top level runs
-UNIT_TOPS := gxa_fifo gxa_skid
+UNIT_TOPS := gxa_fifo gxa_skid \
+  gxa_sum_tree gxa_exp2 gxa_score_array gxa_softmax
 
 # self-checking tests, each a folder dv/unit/NAME or dv/top/NAME with files.f
 # and a testbench module tb_NAME
-UNIT_TESTS := fifo
+UNIT_TESTS := fifo \
+  sum_tree exp2 score_array softmax
 TOP_TESTS :=
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=
@@ -68,6 +70,11 @@ $(BUILD)/test/%.status:
 	  > $(BUILD)/test/$*.log 2>&1; rc=$$?; \
 	if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(BUILD)/test/$*.log; then echo PASS > $@; \
 	else echo "FAIL exit $$rc" > $@; fi
+
+# TIMING SLICES, outside CI
+synth-slices:
+	tools/synth_slice.sh gxa_sum_tree $(BUILD)/syn/slices syn/slice.sdc $(ASAP7_LIB_DIR) rtl/common.f rtl/score.f
+	tools/synth_slice.sh gxa_exp2 $(BUILD)/syn/slices syn/slice.sdc $(ASAP7_LIB_DIR) rtl/common.f rtl/score.f
 
 # PROTOCOL MODEL, outside CI
 model:

@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/score.f
+dv/unit/exp2/tb_exp2.sv

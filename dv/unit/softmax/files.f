@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/score.f
+dv/unit/softmax/tb_softmax.sv

@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/score.f
+dv/unit/sum_tree/tb_sum_tree.sv
