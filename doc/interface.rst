@@ -56,7 +56,9 @@ Bus rules:
 - Every write is INCR with size 6, full strobes, 1 to 16 beats, never crossing a
   4 KiB boundary, with ``awid`` 0. ``awcache`` is 4'b0011 and ``awprot`` is 0.
 - ``RRESP`` SLVERR and DECERR and ``RUSER[0]`` (poison) mark a beat as bad. The
-  beat's data is not used. EXOKAY is treated as OKAY.
+  beat's data is not used. EXOKAY is treated as OKAY, on reads and on write
+  responses. Where a beat has both an error response and poison, the detail
+  code of a descriptor or query read error names the response.
 - A response whose ID has no burst outstanding is accepted and discarded and
   counted in CNT_STRAY_BEATS.
 
@@ -209,7 +211,7 @@ may arrive in either order.
      - 0
      - output beats dropped because they fell outside the output buffer
 
-Counters wrap at 2^32. JOB_SIZE and CPL_SIZE values outside 1 to 16 are
+ABORT reads as 0 with OKAY. Counters wrap at 2^32. JOB_SIZE and CPL_SIZE values outside 1 to 16 are
 clamped into that range when written. Writes of JOB_BASE, JOB_SIZE, CPL_BASE
 and CPL_SIZE while ENABLE is set return SLVERR and change nothing. STATUS.BUSY
 is set while any descriptor is being fetched, waits, runs, or has a record that
@@ -231,8 +233,10 @@ completion ring is at CPL_BASE + 64 i.
   ring has room while (CPL_TAIL + 1) mod size differs from CPL_HEAD, so one
   entry always stays empty.
 - Doorbell values are taken modulo the ring size.
-- Setting ENABLE resets JOB_HEAD, CPL_TAIL, NEXT_SEQ and CUR_SEQ to 0 and the
-  record phase to 1. JOB_TAIL and CPL_HEAD keep the values software wrote, so
+- Setting ENABLE (a write that takes it from 0 to 1) resets JOB_HEAD,
+  CPL_TAIL, NEXT_SEQ and CUR_SEQ to 0 and the record phase to 1. Setting it
+  again while jobs are queued or running is not allowed, and its outcome is
+  undefined. JOB_TAIL and CPL_HEAD keep the values software wrote, so
   software writes them after setting ENABLE.
 - Clearing ENABLE stops new descriptor fetches. Jobs already fetched still run
   and complete.
@@ -259,6 +263,8 @@ Requests that meet:
   decision. Software sees new room at most a few cycles late, never early.
 - Two ABORT writes act in the order the register file accepts them. Each sets
   ABORT_HIT for itself.
+- An ABORT that names the descriptor whose fetch is issued in the same cycle
+  hits.
 - An ABORT that names a job whose status is decided in the same cycle misses.
   The job keeps the status it was decided with, and ABORT_HIT reads 0.
 

@@ -1,2 +1,7 @@
 rtl/assert/gxa_handshake_chk.sv
 rtl/assert/gxa_fifo_chk.sv
+rtl/assert/gxa_csr_chk.sv
+rtl/assert/gxa_completion_chk.sv
+rtl/assert/gxa_desc_fetch_chk.sv
+rtl/assert/gxa_desc_check_chk.sv
+rtl/assert/gxa_write_master_chk.sv

@@ -124,7 +124,7 @@ package gxa_pkg;
   // neighbor count [31:24]
   // format word: chunk length [8:0], key/value format [18:16], output format
   // [20], mode [25:24], bias enable [28], NaN policy [29]; other bits reserved
-  localparam logic [31:0] DescFormatUsedBits = 32'h3307_01ff;
+  localparam logic [31:0] DescFormatUsedBits = 32'h3317_01ff;
 
   typedef struct packed {
     logic [63:0] query_base;

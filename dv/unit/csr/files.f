@@ -1,0 +1,5 @@
+-f rtl/common.f
+-f rtl/assert.f
+-f rtl/ctrl.f
+rtl/assert/gxa_csr_chk.sv
+dv/unit/csr/tb_csr.sv
