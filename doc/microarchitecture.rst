@@ -149,6 +149,10 @@ sequencer once a job (``stream_valid``, ``stream_tokens``). Tiles are cut every
 partial. A neighbor later masked by its INT8 scales keeps its token slots as
 masked rows.
 
+Queries are loaded only once the stream is known to hold tokens, even query
+groups over port 0 and odd ones over port 1, group 0 first. An empty stream
+loads no queries, because its zero-token tickets take no query group.
+
 The gather announces each fill to both tile buffer halves through
 ``gxa_fill_if`` (buffer and token count) before issuing its reads, alternating
 buffers tile by tile. A half takes one pending fill a buffer, so the gather

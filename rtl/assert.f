@@ -5,3 +5,5 @@ rtl/assert/gxa_completion_chk.sv
 rtl/assert/gxa_desc_fetch_chk.sv
 rtl/assert/gxa_desc_check_chk.sv
 rtl/assert/gxa_write_master_chk.sv
+rtl/assert/gxa_gather_chk.sv
+rtl/assert/gxa_query_buf_chk.sv
