@@ -516,6 +516,9 @@ are still consumed.
    * - every row of a head masked
      - that head's output is zeros, job flagged NO_CONTEXT, head set in the
        no-context mask
+   * - every neighbor entry masked as a whole (index, bias or list beat)
+     - no query, scale or row is read, every head's output is zeros, job
+       flagged NO_CONTEXT
 
 A row is masked as a whole when its key row or its value row is masked. Only
 the head dimension elements of a row are checked for non-finite values.

@@ -7,3 +7,5 @@ rtl/assert/gxa_desc_check_chk.sv
 rtl/assert/gxa_write_master_chk.sv
 rtl/assert/gxa_gather_chk.sv
 rtl/assert/gxa_query_buf_chk.sv
+rtl/assert/gxa_value_acc_chk.sv
+rtl/assert/gxa_normalizer_chk.sv

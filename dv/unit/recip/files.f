@@ -1,0 +1,3 @@
+-f rtl/common.f
+-f rtl/acc.f
+dv/unit/recip/tb_recip.sv

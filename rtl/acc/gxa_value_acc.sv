@@ -1,0 +1,621 @@
+// Value accumulator: query lanes x dimension lanes over the accumulator SRAM.
+module gxa_value_acc
+  import gxa_pkg::*;
+#(
+    localparam int unsigned RowElems = 32,  // FP32 values of one SRAM row
+    localparam int unsigned RowsPerQuery = DimLanes / RowElems,
+    localparam int unsigned RowsPerGroup = QueryLanes * RowsPerQuery,
+    localparam int unsigned SramDepth = MaxGroups * RowsPerGroup,
+    localparam int unsigned SramW = RowElems * 32,
+    localparam int unsigned RowW = $clog2(RowsPerGroup + 1),
+    localparam int unsigned SramAddrW = (SramDepth > 1) ? $clog2(SramDepth) : 1,
+    localparam int unsigned ShiftW = 9
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // JOB BROADCAST
+    input  logic                job_start,
+    input  desc_t               job_desc,
+    input  logic [JobSlotW-1:0] job_slot,
+    input  logic                flush,
+    output logic                idle,
+
+    gxa_prob_if.sink      prob_stream,
+    gxa_tile_rd_if.reader tile,
+    gxa_drain_if.source   drain
+);
+
+  localparam int unsigned Lanes = QueryLanes * DimLanes;
+  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned SegmentElems = AxiDataW / 32;
+  localparam int unsigned SegmentsPerRow = RowElems / SegmentElems;
+  localparam int unsigned HalfW = (SegmentsPerRow > 1) ? $clog2(SegmentsPerRow) : 1;
+  localparam int unsigned SegmentW = (DimLanes / SegmentElems > 1) ?
+      $clog2(DimLanes / SegmentElems) : 1;
+  localparam int unsigned DrainRowW = $clog2(MaxGroups * RowsPerGroup + 1);
+  localparam fp32_t NegZero = 32'h8000_0000;
+
+  typedef struct packed {
+    ticket_t                ticket;
+    fp32_t [QueryLanes-1:0] sum;
+    logic [QueryLanes-1:0]  qflag_input;
+    logic [QueryLanes-1:0]  qflag_result;
+  } end_info_t;
+
+  typedef struct packed {
+    logic [SramW-1:0]      data;
+    ticket_t               ticket;  // group replaced for an empty head
+    logic [QueryLaneW-1:0] lane;
+    logic [$clog2(RowsPerQuery+1)-1:0] row_in_query;
+    fp32_t                 sum;
+    logic                  qflag_input;
+    logic                  qflag_result;
+    logic                  last;
+  } row_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // JOB SHAPE
+  // ---------------------------------------------------------------------------
+  logic pooled, max_mode;
+  logic [GroupW:0] groups;  // groups a tile
+  logic [$clog2(DimLanes+1)-1:0] head_dim;
+
+  always_comb begin
+    pooled = job_desc.mode != ModeAttention;
+    max_mode = job_desc.mode == ModePoolMax;
+    groups = pooled ? (GroupW + 1)'(1) :
+        (GroupW + 1)'((32'(job_desc.query_count) + QueryLanes - 1) / QueryLanes);
+    head_dim = ($clog2(DimLanes + 1))'((job_desc.head_dim > 8'(DimLanes)) ? 8'(DimLanes) :
+                                       job_desc.head_dim);
+  end
+
+  // ---------------------------------------------------------------------------
+  // STATE
+  // ---------------------------------------------------------------------------
+  logic phase_open;  // first beat taken, last not yet
+  logic [GroupW-1:0] open_group;
+  logic end_in_flight;  // last beat taken, partials not captured yet
+  end_info_t end_info;
+  logic end_full;  // captured partials wait in the drain registers
+
+  logic hold_ready;
+  logic [GroupW-1:0] hold_group;
+  logic hold_first;  // holds the first-tile identity
+  logic want_valid;
+  logic [GroupW-1:0] want_group;
+  logic want_first;
+  logic reload_active;
+  logic [RowW-1:0] reload_row;
+  logic reload_data_valid;
+  logic [RowW-1:0] reload_data_row;
+  logic redirect;
+
+  logic drain_active;
+  logic [DrainRowW-1:0] drain_row;
+  logic [DrainRowW-1:0] drain_rows;
+  logic drain_to_sram;
+  logic drain_empty_head;
+  logic [GroupW-1:0] drain_group;
+  logic [RowW-1:0] rows_written;
+  logic sram_drain_pending;
+
+  // ---------------------------------------------------------------------------
+  // STAGE A: ACCEPT
+  // ---------------------------------------------------------------------------
+  logic beat_first, beat_last, beat_compute;
+  logic hold_match;
+  logic first_ok, last_ok;
+  logic take;
+  logic stale;
+  logic b_first_busy, c_first_busy, d_first_busy;
+  logic hold_busy;
+
+  // beats of another job slot are taken and dropped
+  assign stale = prob_stream.ticket.slot != job_slot;
+  assign beat_compute = !prob_stream.ticket.drain_only && !stale;
+  assign beat_first = beat_compute && !phase_open;
+  assign beat_last = beat_compute && prob_stream.last;
+  assign hold_match = hold_ready && hold_group == prob_stream.ticket.group &&
+      hold_first == prob_stream.ticket.first_tile;
+  assign first_ok = hold_match && !hold_busy &&
+      (prob_stream.ticket.tokens == '0 || tile.landed[prob_stream.ticket.tile_buf]);
+  assign last_ok = !end_in_flight && !end_full;
+  assign prob_stream.ready = !beat_compute || ((!beat_first || first_ok) && (!beat_last || last_ok));
+  assign take = prob_stream.valid && prob_stream.ready && !flush;
+
+  assign tile.rd_en = take && beat_compute && prob_stream.token_valid;
+  assign tile.rd_buf = prob_stream.ticket.tile_buf;
+  assign tile.rd_token = prob_stream.token;
+
+  // ---------------------------------------------------------------------------
+  // STAGE B: TILE ROW
+  // ---------------------------------------------------------------------------
+  logic b_valid, b_first, b_last, b_token_valid, b_mask, b_release;
+  logic b_buf;
+  logic [TokenW-1:0] b_token;
+  fp32_t [QueryLanes-1:0] b_prob;
+  logic [QueryLanes-1:0][ShiftW-1:0] b_shift;
+  logic [QueryLanes-1:0] b_flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      b_valid <= 1'b0;
+      b_first <= 1'b0;
+      b_last <= 1'b0;
+      b_token_valid <= 1'b0;
+      b_release <= 1'b0;
+    end else begin
+      b_valid <= take && beat_compute;
+      b_first <= take && beat_first;
+      b_last <= take && beat_last;
+      b_token_valid <= take && beat_compute && prob_stream.token_valid;
+      b_release <= take && beat_compute && prob_stream.token_valid && prob_stream.ticket.last_group;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      b_mask  <= prob_stream.mask;
+      b_buf   <= prob_stream.ticket.tile_buf;
+      b_token <= prob_stream.token;
+      b_prob  <= prob_stream.prob;
+      b_shift <= prob_stream.shift;
+      b_flush <= prob_stream.shift_flush;
+    end
+  end
+
+  assign tile.release_en = b_release;
+  assign tile.release_buf = b_buf;
+  assign tile.release_token = b_token;
+
+  // value x vscale, one multiplier a dimension
+  fp32_t [DimLanes-1:0] scaled_value;
+  logic [DimLanes-1:0] b_gate;
+
+  for (genvar d = 0; d < DimLanes; d++) begin : g_scale
+    gxa_fp32_mul u_scale (
+        .clk    (clk),
+        .en     (1'b1),
+        .a      ({tile.rd_data[d], 16'h0000}),
+        .b      (tile.rd_scale),
+        .product(scaled_value[d])
+    );
+    assign b_gate[d] = !b_token_valid || b_mask || tile.rd_mask ||
+        (($clog2(DimLanes + 1))'(d) >= head_dim);
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE C: PRODUCT AND RESCALE
+  // ---------------------------------------------------------------------------
+  logic c_valid, c_first, c_last;
+  logic [DimLanes-1:0] c_gate;
+  fp32_t [QueryLanes-1:0] c_prob;
+  logic [QueryLanes-1:0][ShiftW-1:0] c_shift;
+  logic [QueryLanes-1:0] c_flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      c_valid <= 1'b0;
+      c_first <= 1'b0;
+      c_last  <= 1'b0;
+    end else begin
+      c_valid <= b_valid;
+      c_first <= b_first;
+      c_last  <= b_last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    c_gate  <= b_gate;
+    c_prob  <= b_prob;
+    c_shift <= b_shift;
+    c_flush <= b_flush;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE D: ACCUMULATE, THEN CAPTURE
+  // ---------------------------------------------------------------------------
+  logic d_first, d_last, d_single;
+  logic second_q;
+  logic capture_early, capture_late, early_empty;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      d_first <= 1'b0;
+      d_last <= 1'b0;
+      d_single <= 1'b0;
+      second_q <= 1'b0;
+      capture_early <= 1'b0;
+      capture_late <= 1'b0;
+      early_empty <= 1'b0;
+    end else begin
+      d_first <= c_valid && c_first;
+      d_last <= c_valid && c_last;
+      d_single <= c_valid && c_first && c_last;
+      second_q <= d_first;
+      capture_early <= d_last;
+      early_empty <= d_single;
+      capture_late <= capture_early;
+    end
+  end
+
+  assign b_first_busy = b_valid && b_first;
+  assign c_first_busy = c_valid && c_first;
+  assign d_first_busy = d_first;
+  assign hold_busy = b_first_busy || c_first_busy || d_first_busy;
+
+  // ---------------------------------------------------------------------------
+  // LANES
+  // ---------------------------------------------------------------------------
+  logic [Lanes-1:0] hold_load;
+  fp32_t [Lanes-1:0] hold_value;
+  fp32_t [Lanes-1:0] drain_early_value, drain_late_value;
+
+  for (genvar q = 0; q < QueryLanes; q++) begin : g_query
+    for (genvar d = 0; d < DimLanes; d++) begin : g_dim
+      localparam int unsigned Index = q * DimLanes + d;
+      gxa_value_lane u_lane (
+          .clk          (clk),
+          .max_mode     (max_mode),
+          .prob         (c_prob[q]),
+          .value        (scaled_value[d]),
+          .gate         (!c_valid || c_gate[d]),
+          .hold_load    (hold_load[Index]),
+          .hold_value   (hold_value[Index]),
+          .rescale      (c_valid && c_first && !pooled),
+          .shift        (c_shift[q]),
+          .shift_flush  (c_flush[q]),
+          .mac_first    (d_first),
+          .mac_second   (second_q),
+          .capture_early(capture_early),
+          .capture_late (capture_late),
+          .early_empty  (early_empty),
+          .drain_early  (drain_early_value[Index]),
+          .drain_late   (drain_late_value[Index])
+      );
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // PHASE BOOKKEEPING
+  // ---------------------------------------------------------------------------
+  // next phase after the one whose first beat is taken: group order within a
+  // tile, then group 0 of the next tile, or of the next head after a last tile
+  logic [GroupW-1:0] next_group;
+  logic next_first;
+
+  always_comb begin
+    if ((GroupW + 1)'(prob_stream.ticket.group) + 1 < groups) begin
+      next_group = prob_stream.ticket.group + 1'b1;
+      next_first = prob_stream.ticket.first_tile;
+    end else begin
+      next_group = '0;
+      next_first = prob_stream.ticket.last_tile;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job_start) begin
+      phase_open <= 1'b0;
+      open_group <= '0;
+      end_in_flight <= 1'b0;
+    end else begin
+      if (take && beat_first && !beat_last) begin
+        phase_open <= 1'b1;
+        open_group <= prob_stream.ticket.group;
+      end else if (take && beat_last) begin
+        phase_open <= 1'b0;
+      end
+      if (take && beat_last) end_in_flight <= 1'b1;
+      else if (capture_late) end_in_flight <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take && beat_last) begin
+      end_info.ticket <= prob_stream.ticket;
+      end_info.sum <= prob_stream.sum;
+      end_info.qflag_input <= prob_stream.qflag_input;
+      end_info.qflag_result <= prob_stream.qflag_result;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // RELOAD
+  // ---------------------------------------------------------------------------
+  logic reload_blocked;
+  logic reload_start;
+  logic identity_load;
+  logic [RowW-1:0] reload_rows;
+  logic sram_write;
+  logic reload_read;
+  logic wait_for_drain;
+  logic [SramW-1:0] sram_rdata;
+
+  assign reload_rows = pooled ? RowW'(RowsPerQuery) : RowW'(RowsPerGroup);
+
+  // a phase of the wanted group still in the lanes must drain first
+  assign reload_blocked = (phase_open && open_group == want_group) ||
+      (end_in_flight && end_info.ticket.group == want_group) ||
+      (take && beat_first && prob_stream.ticket.group == want_group);
+  assign redirect = prob_stream.valid && beat_compute && !phase_open && !hold_match &&
+      !reload_active && !flush &&
+      !(want_valid && want_group == prob_stream.ticket.group && want_first == prob_stream.ticket.first_tile);
+  assign reload_start = want_valid && !reload_active && !hold_ready && !hold_busy &&
+      !(take && beat_first) && !redirect && (want_first || !reload_blocked);
+  assign identity_load = reload_start && want_first;
+
+  // rows of a group still being drained are read only once written
+  assign wait_for_drain = end_full && !drain_active && !end_info.ticket.last_tile &&
+      end_info.ticket.group == want_group;
+  assign reload_read = reload_active && reload_row < reload_rows && !sram_write &&
+      !wait_for_drain &&
+      (!(sram_drain_pending && drain_group == want_group) || reload_row < rows_written);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job_start) begin
+      hold_ready <= 1'b0;
+      hold_group <= '0;
+      hold_first <= 1'b0;
+      want_valid <= 1'b0;
+      want_group <= '0;
+      want_first <= 1'b0;
+      reload_active <= 1'b0;
+      reload_row <= '0;
+      reload_data_valid <= 1'b0;
+      reload_data_row <= '0;
+    end else begin
+      reload_data_valid <= reload_read;
+      reload_data_row <= reload_row;
+
+      if (take && beat_first) begin
+        hold_ready <= 1'b0;
+        want_valid <= 1'b1;
+        want_group <= next_group;
+        want_first <= next_first;
+      end else if (redirect) begin
+        // wrong guess, or the first phase of a job: load what the beat needs
+        hold_ready <= 1'b0;
+        want_valid <= 1'b1;
+        want_group <= prob_stream.ticket.group;
+        want_first <= prob_stream.ticket.first_tile;
+      end else if (identity_load) begin
+        hold_ready <= 1'b1;
+        hold_group <= want_group;
+        hold_first <= 1'b1;
+        want_valid <= 1'b0;
+      end else if (reload_start) begin
+        reload_active <= 1'b1;
+        reload_row <= '0;
+      end
+
+      if (reload_read) reload_row <= reload_row + 1'b1;
+      if (reload_data_valid && reload_data_row + 1'b1 == reload_rows) begin
+        reload_active <= 1'b0;
+        hold_ready <= 1'b1;
+        hold_group <= want_group;
+        hold_first <= 1'b0;
+        want_valid <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar q = 0; q < QueryLanes; q++) begin : g_load_query
+    for (genvar d = 0; d < DimLanes; d++) begin : g_load_dim
+      localparam int unsigned Index = q * DimLanes + d;
+      localparam int unsigned Row = q * RowsPerQuery + d / RowElems;
+      assign hold_load[Index] = identity_load ||
+          (reload_data_valid && reload_data_row == RowW'(Row));
+      assign hold_value[Index] = identity_load ? (max_mode ? Fp32NegInf : NegZero) :
+          sram_rdata[(d%RowElems)*32+:32];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // DRAIN AND FOLD
+  // ---------------------------------------------------------------------------
+  logic drain_start;
+  logic fold_issue;
+  logic fold_issue_q;
+  logic [1:0] fold_valid;
+  logic [1:0][DrainRowW-1:0] fold_row;
+  logic [1:0] fold_to_sram;
+  logic [1:0] fold_last;
+  logic [RowW-1:0] row_in_group;
+  fp32_t [RowElems-1:0] fold_a, fold_b, fold_sum;
+  logic fifo_in_ready, fifo_out_valid, fifo_out_ready;
+  logic [$clog2(FifoDepth+1)-1:0] fifo_count;
+  row_entry_t fifo_in, fifo_out;
+  end_info_t drain_info;
+
+  assign drain_start = end_full && !drain_active;
+
+  // writes to the SRAM never come in consecutive cycles, so reads interleave
+  always_comb begin
+    if (drain_to_sram) fold_issue = drain_active && !fold_issue_q;
+    else fold_issue = drain_active &&
+        (32'(fifo_count) + 32'(fold_valid[0]) + 32'(fold_valid[1]) < FifoDepth);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job_start) begin
+      end_full <= 1'b0;
+      drain_active <= 1'b0;
+      drain_row <= '0;
+      drain_rows <= '0;
+      drain_to_sram <= 1'b0;
+      drain_empty_head <= 1'b0;
+      drain_group <= '0;
+      rows_written <= '0;
+      sram_drain_pending <= 1'b0;
+      fold_issue_q <= 1'b0;
+      fold_valid <= '0;
+      fold_to_sram <= '0;
+      fold_last <= '0;
+    end else begin
+      fold_issue_q <= fold_issue;
+      fold_valid <= {fold_valid[0], fold_issue};
+      fold_to_sram <= {fold_to_sram[0], drain_to_sram};
+      fold_last <= {fold_last[0], fold_issue && drain_row + 1'b1 == drain_rows};
+
+      if (capture_late) end_full <= 1'b1;
+
+      if (drain_start) begin
+        drain_active <= 1'b1;
+        drain_row <= '0;
+        drain_to_sram <= !end_info.ticket.last_tile;
+        drain_empty_head <= end_info.ticket.first_tile && end_info.ticket.last_tile &&
+            end_info.ticket.tokens == '0;
+        drain_group <= end_info.ticket.group;
+        rows_written <= '0;
+        sram_drain_pending <= !end_info.ticket.last_tile;
+        if (pooled) drain_rows <= DrainRowW'(RowsPerQuery);
+        else if (end_info.ticket.first_tile && end_info.ticket.last_tile &&
+                 end_info.ticket.tokens == '0)
+          drain_rows <= DrainRowW'(32'(groups) * RowsPerGroup);
+        else drain_rows <= DrainRowW'(RowsPerGroup);
+      end else if (fold_issue) begin
+        drain_row <= drain_row + 1'b1;
+        if (drain_row + 1'b1 == drain_rows) begin
+          drain_active <= 1'b0;
+          end_full <= 1'b0;
+        end
+      end
+
+      if (sram_write) begin
+        rows_written <= rows_written + 1'b1;
+        if (fold_last[1]) sram_drain_pending <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    fold_row <= {fold_row[0], drain_row};
+    if (drain_start) drain_info <= end_info;
+  end
+
+  // row r holds query r / RowsPerQuery, dimensions from (r % RowsPerQuery) x RowElems
+  always_comb begin
+    row_in_group = RowW'(drain_row % RowsPerGroup);
+    for (int k = 0; k < RowElems; k++) begin
+      int unsigned index;
+      index = (32'(row_in_group) / RowsPerQuery) * DimLanes +
+          (32'(row_in_group) % RowsPerQuery) * RowElems + k;
+      fold_a[k] = drain_empty_head ? NegZero : drain_early_value[index];
+      fold_b[k] = drain_empty_head ? NegZero : drain_late_value[index];
+    end
+  end
+
+  for (genvar k = 0; k < RowElems; k++) begin : g_fold
+    fp32_t fold_in_a, fold_in_b;
+    assign fold_in_a = max_mode ? (fp32_max(fold_a[k], fold_b[k])) : fold_a[k];
+    assign fold_in_b = max_mode ? NegZero : fold_b[k];
+    gxa_fp32_add u_fold (
+        .clk(clk),
+        .en (1'b1),
+        .a  (fold_in_a),
+        .b  (fold_in_b),
+        .sum(fold_sum[k])
+    );
+  end
+
+  function automatic fp32_t fp32_max(fp32_t left, fp32_t right);
+    logic left_nan, right_nan, right_larger;
+    left_nan  = left[30:23] == 8'hff && left[22:0] != '0;
+    right_nan = right[30:23] == 8'hff && right[22:0] != '0;
+    if (left_nan || right_nan) return Fp32QuietNan;
+    if (left[31] != right[31]) right_larger = left[31];
+    else if (left[31]) right_larger = right[30:0] < left[30:0];
+    else right_larger = right[30:0] > left[30:0];
+    return right_larger ? right : left;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // ACCUMULATOR SRAM
+  // ---------------------------------------------------------------------------
+  logic [SramAddrW-1:0] sram_addr;
+
+  assign sram_write = fold_valid[1] && fold_to_sram[1];
+  assign sram_addr = sram_write ?
+      SramAddrW'(32'(drain_group) * RowsPerGroup + 32'(fold_row[1])) :
+      SramAddrW'(32'(want_group) * RowsPerGroup + 32'(reload_row));
+
+  gxa_ram_1rw #(
+      .Depth(SramDepth),
+      .Width(SramW)
+  ) u_sram (
+      .clk  (clk),
+      .en   (sram_write || reload_read),
+      .we   (sram_write),
+      .addr (sram_addr),
+      .wdata(fold_sum),
+      .rdata(sram_rdata)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DRAIN TO THE NORMALIZER
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    int unsigned group_index, row_index;
+    group_index = 32'(fold_row[1]) / RowsPerGroup;
+    row_index = 32'(fold_row[1]) % RowsPerGroup;
+    fifo_in = '0;
+    fifo_in.data = fold_sum;
+    fifo_in.ticket = drain_info.ticket;
+    if (drain_empty_head) fifo_in.ticket.group = GroupW'(group_index);
+    fifo_in.lane = QueryLaneW'(row_index / RowsPerQuery);
+    fifo_in.row_in_query = ($clog2(RowsPerQuery + 1))'(row_index % RowsPerQuery);
+    fifo_in.sum = drain_info.sum[row_index/RowsPerQuery];
+    fifo_in.qflag_input = drain_info.qflag_input[row_index/RowsPerQuery] &&
+        (!drain_empty_head || group_index == 0);
+    fifo_in.qflag_result = drain_info.qflag_result[row_index/RowsPerQuery] &&
+        (!drain_empty_head || group_index == 0);
+    fifo_in.last = fold_last[1] || (drain_empty_head && row_index == RowsPerGroup - 1);
+  end
+
+  gxa_fifo #(
+      .Width($bits(row_entry_t)),
+      .Depth(FifoDepth)
+  ) u_drain_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n && !flush),
+      .in_valid (fold_valid[1] && !fold_to_sram[1]),
+      .in_ready (fifo_in_ready),
+      .in_data  (fifo_in),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data (fifo_out),
+      .count    (fifo_count)
+  );
+
+  logic [HalfW-1:0] segment_half;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) segment_half <= '0;
+    else if (drain.valid && drain.ready) begin
+      if (32'(segment_half) + 1 == SegmentsPerRow) segment_half <= '0;
+      else segment_half <= segment_half + 1'b1;
+    end
+  end
+
+  assign fifo_out_ready = drain.ready && 32'(segment_half) + 1 == SegmentsPerRow;
+  assign drain.valid = fifo_out_valid;
+  assign drain.ticket = fifo_out.ticket;
+  assign drain.lane = fifo_out.lane;
+  assign drain.segment = SegmentW'(32'(fifo_out.row_in_query) * SegmentsPerRow +
+                                   32'(segment_half));
+  assign drain.last = fifo_out.last && 32'(segment_half) + 1 == SegmentsPerRow;
+  assign drain.acc = fifo_out.data[segment_half*SegmentElems*32+:SegmentElems*32];
+  assign drain.sum = fifo_out.sum;
+  assign drain.qflag_input = fifo_out.qflag_input;
+  assign drain.qflag_result = fifo_out.qflag_result;
+
+  // ---------------------------------------------------------------------------
+  // IDLE
+  // ---------------------------------------------------------------------------
+  assign idle = !(b_valid || c_valid || d_first || d_last || capture_early || capture_late ||
+                  phase_open || end_in_flight || end_full || drain_active || (|fold_valid) ||
+                  fifo_out_valid || reload_active || reload_data_valid);
+
+endmodule

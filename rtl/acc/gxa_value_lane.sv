@@ -1,0 +1,123 @@
+// One FP32 accumulator lane: acc = acc x 2^-shift + p x v, with even and odd partial sums.
+module gxa_value_lane
+  import gxa_pkg::*;
+#(
+    localparam int unsigned ShiftW = 9
+) (
+    input logic clk,
+
+    // MODE
+    input logic max_mode,  // pooled max: fold with max instead of add
+
+    // PRODUCT STAGE
+    input fp32_t prob,
+    input fp32_t value,
+    input logic  gate,   // addend replaced by the identity
+
+    // HOLD REGISTER
+    input logic               hold_load,
+    input fp32_t              hold_value,
+    input logic               rescale,     // one cycle before mac_first
+    input logic  [ShiftW-1:0] shift,
+    input logic               shift_flush,
+
+    // ACCUMULATE STAGE
+    input logic mac_first,  // start the even partial from the hold register
+    input logic mac_second, // start the odd partial from the identity
+
+    // DRAIN
+    input  logic  capture_early,  // partial of the phase's second-to-last cycle
+    input  logic  capture_late,   // partial of the phase's last cycle
+    input  logic  early_empty,    // one-cycle phase, the second partial never started
+    output fp32_t drain_early,
+    output fp32_t drain_late
+);
+
+  fp32_t identity;
+  fp32_t product;
+  logic  gate_q;
+  fp32_t hold_q;
+  fp32_t loop_sum;
+  fp32_t loop_a;
+  fp32_t addend;
+  fp32_t add_a;
+  fp32_t add_b;
+
+  // -0 leaves every sum unchanged, including -0 itself
+  assign identity = max_mode ? Fp32NegInf : 32'h8000_0000;
+
+  // ---------------------------------------------------------------------------
+  // PRODUCT
+  // ---------------------------------------------------------------------------
+  gxa_fp32_mul u_mul (
+      .clk    (clk),
+      .en     (1'b1),
+      .a      (prob),
+      .b      (value),
+      .product(product)
+  );
+
+  always_ff @(posedge clk) gate_q <= gate;
+
+  assign addend = gate_q ? identity : product;
+
+  // ---------------------------------------------------------------------------
+  // HOLD REGISTER AND RESCALE
+  // ---------------------------------------------------------------------------
+  // Exponent subtraction: an exponent field at or below the shift flushes, so
+  // zero stays zero. Inf and NaN keep their value.
+  function automatic fp32_t rescaled(fp32_t value_in, logic [ShiftW-1:0] amount, logic flush);
+    logic [ShiftW-1:0] exponent;
+    exponent = ShiftW'(value_in[30:23]);
+    if (flush) return {value_in[31], 31'd0};
+    if (value_in[30:23] == 8'hff) return value_in;
+    if (exponent <= amount) return {value_in[31], 31'd0};
+    return {value_in[31], 8'(exponent - amount), value_in[22:0]};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (hold_load) hold_q <= hold_value;
+    else if (rescale) hold_q <= rescaled(hold_q, shift, shift_flush);
+  end
+
+  // ---------------------------------------------------------------------------
+  // ACCUMULATE LOOP
+  // ---------------------------------------------------------------------------
+  function automatic fp32_t fp32_max(fp32_t left, fp32_t right);
+    logic left_nan, right_nan, right_larger;
+    left_nan  = left[30:23] == 8'hff && left[22:0] != '0;
+    right_nan = right[30:23] == 8'hff && right[22:0] != '0;
+    if (left_nan || right_nan) return Fp32QuietNan;
+    if (left[31] != right[31]) right_larger = left[31];
+    else if (left[31]) right_larger = right[30:0] < left[30:0];
+    else right_larger = right[30:0] > left[30:0];
+    return right_larger ? right : left;
+  endfunction
+
+  always_comb begin
+    if (mac_first) loop_a = hold_q;
+    else if (mac_second) loop_a = identity;
+    else loop_a = loop_sum;
+  end
+
+  // In max mode the adder only adds -0, so the loop keeps its two stages.
+  assign add_a = max_mode ? fp32_max(loop_a, addend) : loop_a;
+  assign add_b = max_mode ? 32'h8000_0000 : addend;
+
+  gxa_fp32_add u_add (
+      .clk(clk),
+      .en (1'b1),
+      .a  (add_a),
+      .b  (add_b),
+      .sum(loop_sum)
+  );
+
+  // ---------------------------------------------------------------------------
+  // DRAIN REGISTERS
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (capture_early) drain_early <= early_empty ? identity : loop_sum;
+    if (capture_late) drain_late <= loop_sum;
+  end
+
+endmodule

@@ -1,0 +1,73 @@
+// Phase, hold register, SRAM and drain rules of gxa_value_acc, bound into every instance.
+module gxa_value_acc_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic flush,
+    input logic idle,
+    input logic take_first,
+    input logic hold_ready,
+    input logic capture_late,
+    input logic end_full,
+    input logic sram_write,
+    input logic reload_read,
+    input logic hold_busy,
+    input logic reload_data_valid,
+    input logic fifo_in_valid,
+    input logic fifo_in_ready,
+    input logic drain_valid,
+    input logic drain_ready,
+    input logic drain_last
+);
+
+  a_first_needs_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) take_first |-> hold_ready)
+  else $error("phase started without its hold register loaded");
+
+  a_capture_free :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) capture_late |-> !end_full)
+  else $error("partials captured over an undrained phase");
+
+  a_sram_one_op :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sram_write && reload_read))
+  else $error("accumulator SRAM read and written in one cycle");
+
+  a_hold_not_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) reload_data_valid |-> !hold_busy)
+  else $error("hold register reloaded while a phase still reads it");
+
+  a_fifo_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) fifo_in_valid |-> fifo_in_ready)
+  else $error("drain FIFO overrun");
+
+  a_drain_held :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      drain_valid && !drain_ready |=> drain_valid && $stable(
+      drain_last
+  ))
+  else $error("drain beat withdrawn");
+
+  a_idle_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> !drain_valid)
+  else $error("value accumulator idle with a drain beat pending");
+
+endmodule
+
+bind gxa_value_acc gxa_value_acc_chk u_value_acc_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .flush            (flush),
+    .idle             (idle),
+    .take_first       (take && beat_first),
+    .hold_ready       (hold_ready),
+    .capture_late     (capture_late),
+    .end_full         (end_full),
+    .sram_write       (sram_write),
+    .reload_read      (reload_read),
+    .hold_busy        (hold_busy),
+    .reload_data_valid(reload_data_valid),
+    .fifo_in_valid    (fold_valid[1] && !fold_to_sram[1]),
+    .fifo_in_ready    (fifo_in_ready),
+    .drain_valid      (drain.valid),
+    .drain_ready      (drain.ready),
+    .drain_last       (drain.last)
+);
