@@ -26,14 +26,17 @@ UNIT_TESTS := fifo \
   sum_tree exp2 score_array softmax \
   csr completion desc_check desc_fetch write_master \
   gather query_buf \
-  fp32_arith value_lane value_acc recip normalizer
+  fp32_arith value_lane value_acc recip normalizer \
+  ref_model axi_mem
 TOP_TESTS :=
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=
 
-ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS)
+# the reference model's cross-check against an independent NumPy implementation
+MODEL_TESTS := crosscheck
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 
-.PHONY: all lint elab test model formal synth clean tools-check
+.PHONY: all lint elab test model formal synth clean tools-check crosscheck
 
 all: lint elab test
 
@@ -81,6 +84,20 @@ $(BUILD)/test/%.status:
 synth-slices:
 	tools/synth_slice.sh gxa_sum_tree $(BUILD)/syn/slices syn/slice.sdc $(ASAP7_LIB_DIR) rtl/common.f rtl/score.f
 	tools/synth_slice.sh gxa_exp2 $(BUILD)/syn/slices syn/slice.sdc $(ASAP7_LIB_DIR) rtl/common.f rtl/score.f
+
+# REFERENCE MODEL CROSS-CHECK
+$(BUILD)/crosscheck/gxa_ref_cli: dv/model/gxa_ref.c dv/model/gxa_ref_cli.c dv/model/gxa_ref.h
+	@mkdir -p $(dir $@)
+	$(CC) -O2 -std=c11 -Wall -Wextra -o $@ dv/model/gxa_ref.c dv/model/gxa_ref_cli.c -lm
+
+$(BUILD)/test/crosscheck.status: $(BUILD)/crosscheck/gxa_ref_cli
+	@mkdir -p $(BUILD)/test
+	@python3 dv/model/crosscheck.py --cli $< --cases dv/tests/cases/crosscheck --jobs 300 --seed 1 \
+	  > $(BUILD)/test/crosscheck.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ]; then echo PASS > $@; else echo "FAIL exit $$rc" > $@; fi
+
+crosscheck: $(BUILD)/test/crosscheck.status
+	@cat $(BUILD)/test/crosscheck.log | tail -n 1; grep -q PASS $<
 
 # PROTOCOL MODEL, outside CI
 model:
