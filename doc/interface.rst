@@ -471,6 +471,10 @@ For each head and each query q, over the head's token rows j:
   element, ignoring queries and keys. Mean divides by the number of unmasked
   rows.
 
+Subnormal values are flushed to zero of the same sign wherever they enter the
+arithmetic. The checks for a zero scale (score scale and INT8 scales) look for
+±0 only. An output element that overflows is written as computed (±Inf).
+
 The token rows of a head are the chunk rows of every neighbor in list order,
 excluding masked rows. The result does not depend on how rows fall into the
 engine's internal tiles, within the accuracy bound.
@@ -510,7 +514,8 @@ are still consumed.
    * - error or poison on a query beat
      - job ends early, QUERY_READ_ERROR
    * - non-finite query element
-     - every output element of that query is NaN, job flagged NONFINITE_INPUT
+     - every output element of that query is NaN, also in a head with no
+       unmasked row, job flagged NONFINITE_INPUT
    * - non-finite score of an unmasked row from finite operands
      - every output element of that query is NaN, job flagged NONFINITE_RESULT
    * - every row of a head masked
