@@ -63,7 +63,7 @@ module gxa_sum_tree
 
     always_ff @(posedge clk) begin
       if (en) begin
-        s1_sign[lane] <= a[lane][15] ^ b[lane][15];
+        s1_sign[lane] <= lane_en[lane] && (a[lane][15] ^ b[lane][15]);
         s1_exp[lane] <= zero ? '0 : ProdExpW'(a[lane][14:7]) + ProdExpW'(b[lane][14:7]);
         s1_mant[lane] <= zero ? '0 : {1'b1, a[lane][6:0]} * {1'b1, b[lane][6:0]};
         s1_nan[lane] <= lane_en[lane] && (a_nan || b_nan || (a_inf && b_zero) || (a_zero && b_inf));
