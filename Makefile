@@ -18,7 +18,8 @@ UNIT_TOPS := gxa_fifo gxa_skid \
   gxa_sum_tree gxa_exp2 gxa_score_array gxa_softmax \
   gxa_csr gxa_irq gxa_ring_ctrl gxa_completion gxa_desc_fetch gxa_desc_check gxa_write_master \
   gxa_gather gxa_query_buf \
-  gxa_fp32_add gxa_fp32_mul gxa_value_lane gxa_value_acc gxa_recip gxa_normalizer
+  gxa_fp32_add gxa_fp32_mul gxa_value_lane gxa_value_acc gxa_recip gxa_normalizer \
+  gxa_req_arb gxa_beat_demux gxa_sequencer
 
 # self-checking tests, each a folder dv/unit/NAME or dv/top/NAME with files.f
 # and a testbench module tb_NAME
@@ -27,7 +28,8 @@ UNIT_TESTS := fifo \
   csr completion desc_check desc_fetch write_master \
   gather query_buf \
   fp32_arith value_lane value_acc recip normalizer \
-  ref_model axi_mem
+  ref_model axi_mem \
+  sequencer beat_demux
 TOP_TESTS :=
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=

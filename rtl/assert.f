@@ -9,3 +9,5 @@ rtl/assert/gxa_gather_chk.sv
 rtl/assert/gxa_query_buf_chk.sv
 rtl/assert/gxa_value_acc_chk.sv
 rtl/assert/gxa_normalizer_chk.sv
+rtl/assert/gxa_sequencer_chk.sv
+rtl/assert/gxa_beat_demux_chk.sv
