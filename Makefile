@@ -19,7 +19,8 @@ UNIT_TOPS := gxa_fifo gxa_skid \
   gxa_csr gxa_irq gxa_ring_ctrl gxa_completion gxa_desc_fetch gxa_desc_check gxa_write_master \
   gxa_gather gxa_query_buf \
   gxa_fp32_add gxa_fp32_mul gxa_value_lane gxa_value_acc gxa_recip gxa_normalizer \
-  gxa_req_arb gxa_beat_demux gxa_sequencer
+  gxa_req_arb gxa_beat_demux gxa_sequencer \
+  gxa_dequant_unit gxa_dequant gxa_scale_buf gxa_tile_buf gxa_tile_half
 
 # self-checking tests, each a folder dv/unit/NAME or dv/top/NAME with files.f
 # and a testbench module tb_NAME
@@ -29,7 +30,8 @@ UNIT_TESTS := fifo \
   gather query_buf \
   fp32_arith value_lane value_acc recip normalizer \
   ref_model axi_mem \
-  sequencer beat_demux
+  sequencer beat_demux \
+  dequant tile_buf
 TOP_TESTS :=
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=

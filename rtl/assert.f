@@ -11,3 +11,5 @@ rtl/assert/gxa_value_acc_chk.sv
 rtl/assert/gxa_normalizer_chk.sv
 rtl/assert/gxa_sequencer_chk.sv
 rtl/assert/gxa_beat_demux_chk.sv
+rtl/assert/gxa_dequant_chk.sv
+rtl/assert/gxa_tile_buf_chk.sv
