@@ -13,3 +13,4 @@ rtl/assert/gxa_sequencer_chk.sv
 rtl/assert/gxa_beat_demux_chk.sv
 rtl/assert/gxa_dequant_chk.sv
 rtl/assert/gxa_tile_buf_chk.sv
+rtl/assert/gxa_read_port_chk.sv

@@ -1,0 +1,1 @@
+rtl/read/gxa_read_port.sv

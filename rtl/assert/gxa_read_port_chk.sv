@@ -1,0 +1,241 @@
+// Bus rules, ordering and progress of gxa_read_port, bound into every instance.
+module gxa_read_port_chk
+  import gxa_pkg::*;
+#(
+    parameter  int unsigned Ids   = PortIds,
+    parameter  int unsigned Slots = PortSlots,
+    localparam int unsigned IdW   = (Ids > 1) ? $clog2(Ids) : 1,
+    localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic     req_valid,
+    input logic     req_ready,
+    input rd_req_t  req_payload,
+    input logic     beat_valid,
+    input logic     beat_ready,
+    input rd_beat_t beat_payload,
+
+    input logic [JobSlots-1:0] drop_slot,
+    input logic                timeout_valid,
+    input logic                stray_beat,
+
+    input logic                m_axi_arvalid,
+    input logic                m_axi_arready,
+    input logic [  AxiIdW-1:0] m_axi_arid,
+    input logic [AxiAddrW-1:0] m_axi_araddr,
+    input logic [         7:0] m_axi_arlen,
+    input logic                m_axi_rvalid,
+    input logic                m_axi_rready,
+    input logic [  AxiIdW-1:0] m_axi_rid,
+    input logic                m_axi_rlast,
+
+    input logic             issue,
+    input logic             retire,
+    input logic             read_beat,
+    input logic             read_last,
+    input logic             head_ready,
+    input logic             head_dropped,
+    input logic             head_timeout,
+    input logic [SlotW-1:0] head,
+    input logic [SlotW-1:0] tail,
+    input logic [  SlotW:0] used,
+    input logic [Slots-1:0] slot_live
+);
+
+  localparam int unsigned DeliverBound = 4;  // cycles from a ready head to its first beat
+
+  // ---------------------------------------------------------------------------
+  // RESET
+  // ---------------------------------------------------------------------------
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n && $past(
+      !rst_n
+  ) |-> !m_axi_arvalid && !m_axi_rready && !req_ready && !beat_valid)
+  else $error("read port offers or accepts a transfer in reset");
+
+  // ---------------------------------------------------------------------------
+  // AXI READ MASTER
+  // ---------------------------------------------------------------------------
+  a_ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen}
+  ))
+  else $error("AR dropped or changed before ARREADY");
+
+  a_ar_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> m_axi_arlen < 8'd4 && 32'(m_axi_arid) < Ids)
+  else $error("AR burst longer than 4 beats or ID out of the pool");
+
+  a_ar_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> 7'(m_axi_araddr[11:6]) + 7'(m_axi_arlen) < 7'd64)
+  else $error("AR burst crosses 4 KiB");
+
+  a_req_4k :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid |-> 7'(req_payload.addr[11:6]) + 7'(req_payload.len) < 7'd64)
+  else $error("request crosses 4 KiB");
+
+  a_rready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> m_axi_rready)
+  else $error("RREADY low out of reset");
+
+  // an ID is owed from its AR handshake to its RLAST
+  logic [Ids-1:0] owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+    end else begin
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && 32'(m_axi_rid) < Ids) begin
+        owed[m_axi_rid[IdW-1:0]] <= 1'b0;
+      end
+      if (m_axi_arvalid && m_axi_arready) owed[m_axi_arid[IdW-1:0]] <= 1'b1;
+    end
+  end
+
+  a_id_not_reused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid && m_axi_arready |-> !owed[m_axi_arid[IdW-1:0]])
+  else $error("ID reused while its burst is outstanding");
+
+  // ---------------------------------------------------------------------------
+  // BEAT STREAM
+  // ---------------------------------------------------------------------------
+  a_beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid && !beat_ready |=> (beat_valid && $stable(
+      beat_payload
+  )) || drop_slot[$past(
+      beat_payload.tag.slot
+  )])
+  else $error("beat withdrawn without a drop of its slot");
+
+  a_no_dropped_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> !drop_slot[beat_payload.tag.slot])
+  else $error("beat of a dropped slot offered");
+
+  // Beats of one burst leave as 0, 1, ... up to the last one. A drop can cut a
+  // burst short, so the count restarts at the first beat after a drop.
+  logic [1:0] next_beat;
+  logic cut;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_beat <= '0;
+      cut <= 1'b0;
+    end else begin
+      if (beat_valid && beat_ready) begin
+        next_beat <= beat_payload.last ? '0 : next_beat + 1'b1;
+        cut <= 1'b0;
+      end
+      if (|drop_slot) cut <= 1'b1;
+    end
+  end
+
+  a_beat_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> beat_payload.beat == next_beat || (cut && beat_payload.beat == '0))
+  else $error("beat index out of sequence");
+
+  // ---------------------------------------------------------------------------
+  // REORDER RING
+  // ---------------------------------------------------------------------------
+  // Each issue gets a ghost number and every retire must take the oldest.
+  logic [31:0] ghost_seq[Slots];
+  logic [31:0] issued;
+  logic [31:0] retired;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued  <= '0;
+      retired <= '0;
+    end else begin
+      if (issue) begin
+        ghost_seq[tail] <= issued;
+        issued <= issued + 1;
+      end
+      if (retire) retired <= retired + 1;
+    end
+  end
+
+  a_retire_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire |-> slot_live[head] && ghost_seq[head] == retired)
+  else $error("slot retired out of issue order");
+
+  a_ring_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(used) == issued - retired && 32'(used) == $countones(
+      slot_live
+  ))
+  else $error("ring count disagrees with issues and retires");
+
+  a_issue_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> !slot_live[tail])
+  else $error("issue into a live slot");
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire |-> (read_beat && read_last) ^ (head_ready && head_dropped) ^ head_timeout)
+  else $error("retire for more than one reason");
+
+  a_head_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_ready && !head_dropped && beat_ready && !(|drop_slot) |-> ##[0:DeliverBound] beat_valid)
+  else $error("ready head not delivered in time");
+
+  a_read_needs_head :
+  assert property (@(posedge clk) disable iff (!rst_n) read_beat |-> head_ready && !head_dropped)
+  else $error("beat read from an unfinished or dropped slot");
+
+  // ---------------------------------------------------------------------------
+  // SIDE SIGNALS
+  // ---------------------------------------------------------------------------
+  a_pulses_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({timeout_valid, stray_beat}))
+  else $error("timeout or stray pulse unknown");
+
+endmodule
+
+bind gxa_read_port gxa_read_port_chk #(
+    .Ids  (Ids),
+    .Slots(Slots)
+) u_read_port_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .req_valid    (request.valid),
+    .req_ready    (request.ready),
+    .req_payload  (request.req),
+    .beat_valid   (beat_out.valid),
+    .beat_ready   (beat_out.ready),
+    .beat_payload (beat_out.beat),
+    .drop_slot    (drop_slot),
+    .timeout_valid(timeout_valid),
+    .stray_beat   (stray_beat),
+    .m_axi_arvalid(m_axi_arvalid),
+    .m_axi_arready(m_axi_arready),
+    .m_axi_arid   (m_axi_arid),
+    .m_axi_araddr (m_axi_araddr),
+    .m_axi_arlen  (m_axi_arlen),
+    .m_axi_rvalid (m_axi_rvalid),
+    .m_axi_rready (m_axi_rready),
+    .m_axi_rid    (m_axi_rid),
+    .m_axi_rlast  (m_axi_rlast),
+    .issue        (issue),
+    .retire       (retire),
+    .read_beat    (read_beat),
+    .read_last    (read_last),
+    .head_ready   (head_ready),
+    .head_dropped (head_dropped),
+    .head_timeout (head_timeout),
+    .head         (head),
+    .tail         (tail),
+    .used         (used),
+    .slot_live    (slot_live)
+);
