@@ -125,6 +125,39 @@ Each port has these side signals.
 A timed-out descriptor read ends its own job as DESC_READ_ERROR. Any other
 timeout ends the running job as TIMEOUT.
 
+We modelled the port's protocol in Murphi (``make model``) before its RTL was
+written, with three IDs, three slots, two jobs (a running job and a prefetched
+descriptor), bursts of one or two beats and one stray response. It checks that
+every issued read is consumed exactly once, that slots retire in issue order,
+that an ID is never reissued while the memory still owes beats on it, and that
+the protocol cannot deadlock. It found no fault in the design. These rules
+were settled while writing it:
+
+- An ID is busy from issue to its last beat. A timed-out ID is held, its late
+  beats are taken and discarded, and its last late beat frees it. Beats on an
+  ID that is neither busy nor held are discarded and reported on
+  ``stray_beat``.
+- A burst is delivered whole. Delivery starts once all its beats have landed,
+  and only the head burst is timed. A timed-out burst is retired without
+  delivering any beat, and its owner learns of it from ``timeout_valid`` and
+  ``timeout_tag``.
+- The timer measures the head burst's age from when the port took its request.
+  With the ring empty and no free ID, it measures how long the waiting request
+  has waited. That request is reported once and waits until it gets an ID or
+  its slot is dropped.
+- A beat that lands on the head burst in the cycle its timeout would fire
+  wins, and the timeout is taken later if the burst is still open.
+- A request of a dropped slot is taken and never issued. A burst of a dropped
+  slot stays dropped for the rest of its life, so a later job that reuses the
+  slot number never receives it. Its beats are taken and discarded, and it
+  leaves the ring when complete or timed out, with no ``timeout_valid``.
+- ``slot_busy`` stays high while any burst or queued beat of the slot is in the
+  port, and the owner holds ``drop_slot`` until ``slot_busy`` falls.
+- RREADY is high from the first cycle after reset, because every issued burst
+  owns a 4-beat slot of the data RAM.
+
+The model leaves out the data values and the reorder buffer's RAM timing.
+
 Tag information
 ---------------
 
@@ -229,15 +262,19 @@ and posts it to the completion queue.
    * - dequant (both)
      - a non-finite element passed on under the NaN policy
    * - query buffer
-     - a non-finite query element; a query beat with an error or poison
-       (ends the job as QUERY_READ_ERROR)
+     - a query beat with an error or poison (ends the job as
+       QUERY_READ_ERROR)
    * - normalizer
-     - a non-finite output element of an unflagged query, or a query flagged
-       with a non-finite score
+     - a query with a non-finite element (``nonfinite_input``, flagged by the
+       score array and carried to the drain with the query's running sum);
+       a non-finite output element of an unflagged query, or a query flagged
+       with a non-finite score (``nonfinite_result``)
    * - write master
      - all data writes of the job acknowledged; first error BRESP
    * - read ports
      - timeout, slot drained
+   * - completion queue
+     - abort of the running job (``abort_mask``)
 
 Descriptor rejects (DESC_INVALID, DESC_READ_ERROR) are posted by the
 descriptor check directly. A fetched job that is named by an abort before it
