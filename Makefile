@@ -32,7 +32,8 @@ UNIT_TESTS := fifo \
   fp32_arith value_lane value_acc recip normalizer \
   ref_model axi_mem \
   sequencer beat_demux \
-  dequant tile_buf
+  dequant tile_buf \
+  score_flags softmax_pool score_tile
 TOP_TESTS :=
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=

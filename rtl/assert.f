@@ -14,3 +14,5 @@ rtl/assert/gxa_beat_demux_chk.sv
 rtl/assert/gxa_dequant_chk.sv
 rtl/assert/gxa_tile_buf_chk.sv
 rtl/assert/gxa_read_port_chk.sv
+rtl/assert/gxa_score_array_chk.sv
+rtl/assert/gxa_softmax_chk.sv

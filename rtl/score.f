@@ -1,5 +1,3 @@
-rtl/score/gxa_score_fmul.sv
-rtl/score/gxa_score_fadd.sv
 rtl/score/gxa_csa_tree.sv
 rtl/score/gxa_sum_tree.sv
 rtl/score/gxa_exp2.sv

@@ -30,8 +30,8 @@ module gxa_score_array
   localparam int unsigned LoadReads = QueryLanes * Segments;
   localparam int unsigned LoadCountW = $clog2(LoadReads + 1);
   localparam int unsigned TreeStages = SumTreeStages;
-  localparam int unsigned MulStages = 2;
-  localparam int unsigned AddStages = 3;
+  localparam int unsigned MulStages = 1;  // gxa_fp32_mul
+  localparam int unsigned AddStages = 2;  // gxa_fp32_add
   localparam int unsigned Depth = TreeStages + MulStages + AddStages;
   localparam int unsigned FactorTap = TreeStages - MulStages - 1;  // feeds scale x kscale
   localparam int unsigned BiasTap = TreeStages + MulStages - 1;
@@ -68,6 +68,11 @@ module gxa_score_array
   bf16_t [DimLanes-1:0] query_bank[2][QueryLanes];
   logic [QueryLanes-1:0] query_nonfinite[2];
 
+  // Only an attention ticket with tokens loads its group's queries. The
+  // gather loads a head's query groups only when the head has tokens, so a
+  // zero-token or drain-only ticket must neither wait for loaded, read nor
+  // release a group. A group is released once a head, when it is taken for
+  // the head's last tile.
   assign ticket_in.ready = rst_n && !flush && !load_valid;
   assign load_needs_queries = attention && !load_ticket.drain_only && load_ticket.tokens != '0;
   assign load_done = !load_needs_queries || (load_returned == LoadCountW'(LoadReads));
@@ -251,6 +256,9 @@ module gxa_score_array
   end
 
   // Key rows are freed in the tile's last group as soon as they are read.
+  // The tile buffer ends a fill after exactly its token count of releases and
+  // never writes the padding rows above it, so only the ticket's tokens are
+  // released. A partial last tile then frees its buffer for the next fill.
   always_ff @(posedge clk) begin
     if (flush_or_reset) begin
       key_rd.release_en <= 1'b0;
@@ -322,7 +330,7 @@ module gxa_score_array
   fp32_t scaled[QueryLanes];
   fp32_t score[QueryLanes];
 
-  gxa_score_fmul u_factor (
+  gxa_fp32_mul u_factor (
       .clk    (clk),
       .en     (advance),
       .a      (job_desc.score_scale),
@@ -342,7 +350,7 @@ module gxa_score_array
         .sum    (dot[lane])
     );
 
-    gxa_score_fmul u_scale (
+    gxa_fp32_mul u_scale (
         .clk    (clk),
         .en     (advance),
         .a      (dot[lane]),
@@ -350,7 +358,7 @@ module gxa_score_array
         .product(scaled[lane])
     );
 
-    gxa_score_fadd u_bias (
+    gxa_fp32_add u_bias (
         .clk(clk),
         .en (advance),
         .a  (scaled[lane]),
@@ -375,16 +383,28 @@ module gxa_score_array
 
   beat_t beat_in;
   beat_t beat_out;
+  logic [QueryLanes-1:0] phase_input_flags;
   logic [QueryLanes-1:0] phase_result_flags;
+  logic [QueryLanes-1:0] input_flags;
   logic [QueryLanes-1:0] result_flags;
+  logic scored_token;  // unmasked attention token at the output
   logic skid_in_ready;
   logic skid_rst_n;
 
+  assign scored_token = meta[Depth-1].attention && meta[Depth-1].token_valid && !meta[Depth-1].mask;
+
+  // A NaN or +Inf score from a key element passed on under the NaN policy
+  // flags the query as non-finite input. Its p would be NaN and the softmax
+  // would drop it with the next rescale, so the query is written as NaN.
   always_comb begin
     for (int lane = 0; lane < QueryLanes; lane++) begin
+      logic nonfinite_score;
+      nonfinite_score = score[lane][30:23] == 8'hff;
+      input_flags[lane] = phase_input_flags[lane] || meta[Depth-1].qflag_input[lane] ||
+          (scored_token && meta[Depth-1].key_nonfinite && nonfinite_score &&
+           (!score[lane][31] || score[lane][22:0] != '0));
       result_flags[lane] = phase_result_flags[lane] ||
-          (meta[Depth-1].attention && meta[Depth-1].token_valid && !meta[Depth-1].mask && !meta[Depth-1].key_nonfinite &&
-           !meta[Depth-1].qflag_input[lane] && score[lane][30:23] == 8'hff);
+          (scored_token && !meta[Depth-1].key_nonfinite && !meta[Depth-1].qflag_input[lane] && nonfinite_score);
       beat_in.score[lane] = (meta[Depth-1].attention && meta[Depth-1].token_valid) ? score[lane] : '0;
     end
     beat_in.ticket = meta[Depth-1].ticket;
@@ -392,14 +412,16 @@ module gxa_score_array
     beat_in.token = meta[Depth-1].token;
     beat_in.last = meta[Depth-1].last;
     beat_in.mask = meta[Depth-1].mask;
-    beat_in.qflag_input = meta[Depth-1].qflag_input;
+    beat_in.qflag_input = input_flags;
     beat_in.qflag_result = result_flags;
   end
 
   always_ff @(posedge clk) begin
     if (flush_or_reset) begin
+      phase_input_flags  <= '0;
       phase_result_flags <= '0;
     end else if (advance && meta[Depth-1].valid) begin
+      phase_input_flags  <= meta[Depth-1].last ? '0 : input_flags;
       phase_result_flags <= meta[Depth-1].last ? '0 : result_flags;
     end
   end
@@ -470,13 +492,13 @@ module gxa_score_array
     end
   end
 
-  assign idle = !load_valid && !compute_valid && !returned_valid && !score_out.valid &&
-      !(|meta_valids());
+  logic [Depth-1:0] meta_valids;
 
-  function automatic logic [Depth-1:0] meta_valids();
-    logic [Depth-1:0] valids;
-    for (int stage = 0; stage < Depth; stage++) valids[stage] = meta[stage].valid;
-    return valids;
-  endfunction
+  always_comb begin
+    for (int stage = 0; stage < Depth; stage++) meta_valids[stage] = meta[stage].valid;
+  end
+
+  assign idle = !load_valid && !compute_valid && !returned_valid && !score_out.valid &&
+      !(|meta_valids);
 
 endmodule

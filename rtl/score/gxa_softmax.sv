@@ -19,9 +19,17 @@ module gxa_softmax
   localparam int unsigned TileSumW = SumFracW + TokenW + 1;
   localparam int unsigned RunSumW = SumFracW + 14;  // up to 8,192 tokens a head
   localparam int unsigned BankW = QueryLanes * 32;
+  // Three banks let the next phase fill while one bank waits for its
+  // preparation and another drains, so the stream keeps one token a cycle.
+  localparam int unsigned Banks = 3;
+  localparam int unsigned BankSelW = 2;
   localparam fp32_t Log2E = 32'h3fb8_aa3b;
-  localparam int unsigned PrepStages = 6;  // y = s x log2(e), ceil, k_new - k_old
-  localparam int unsigned DrainStages = 2 + 3 + 6;  // multiply, subtract, exp2
+  localparam fp32_t ScoreLimit = 32'h7f31_7217;  // largest score whose y rounds to a finite value
+  localparam int unsigned MulStages = 1;  // gxa_fp32_mul
+  localparam int unsigned AddStages = 2;  // gxa_fp32_add
+  localparam int unsigned Exp2Stages = 6;
+  localparam int unsigned PrepStages = MulStages + 1 + AddStages;  // y_max, ceil, k_new - k_old
+  localparam int unsigned DrainStages = MulStages + AddStages + Exp2Stages;
   localparam int unsigned MaxShift = 255;
 
   logic attention;
@@ -41,6 +49,15 @@ module gxa_softmax
     return value[30:23] == 8'hff && value[22:0] != '0;
   endfunction
 
+  // A finite score is held within +-ScoreLimit before it is scaled by
+  // log2(e), so y never overflows and y - k of the largest token stays 0
+  // instead of NaN. Unmasked scores beyond the limit share one weight.
+  function automatic fp32_t clamp_score(fp32_t value);
+    if (value[30:23] != 8'hff && value[30:0] > ScoreLimit[30:0])
+      return {value[31], ScoreLimit[30:0]};
+    return value;
+  endfunction
+
   // ceil of a non-NaN FP32 value; the result is an integer in FP32
   function automatic fp32_t fp32_ceil(fp32_t value);
     logic [22:0] fraction_mask;
@@ -57,6 +74,21 @@ module gxa_softmax
   // ---------------------------------------------------------------------------
   // SCORE BANKS
   // ---------------------------------------------------------------------------
+  function automatic logic [BankSelW-1:0] next_bank(logic [BankSelW-1:0] bank);
+    return (bank == BankSelW'(Banks - 1)) ? '0 : bank + 1'b1;
+  endfunction
+
+  // per-bank phase results for the drain
+  typedef struct packed {
+    ticket_t                           ticket;
+    logic [QueryLanes-1:0][ShiftW-1:0] shift;
+    logic [QueryLanes-1:0]             shift_flush;
+    fp32_t [QueryLanes-1:0]            k;
+    logic [QueryLanes-1:0]             qflag_input;
+    logic [QueryLanes-1:0]             qflag_result;
+    logic                              attention;
+  } phase_t;
+
   typedef struct packed {
     ticket_t                ticket;
     logic                   any_unmasked;
@@ -65,33 +97,72 @@ module gxa_softmax
     logic [QueryLanes-1:0]  qflag_result;
   } bank_meta_t;
 
-  logic [1:0] bank_full;
-  logic [1:0] bank_ready;  // prepared, waiting for or in drain
-  bank_meta_t bank_meta[2];
-  logic [TileTokens-1:0] bank_mask[2];
-  logic fill_bank;
-  logic drain_bank;
-  logic prep_bank;
+  logic [Banks-1:0] bank_full;
+  logic [Banks-1:0] bank_ready;  // prepared, waiting for or in drain
+  bank_meta_t bank_meta[Banks];
+  logic [TileTokens-1:0] bank_mask[Banks];
+  logic [BankSelW-1:0] fill_bank;
+  logic [BankSelW-1:0] drain_bank;
+  logic [BankSelW-1:0] prep_bank;
 
-  logic [TokenCountW-1:0] bank_count[2];  // token beats in the bank
+  logic [TokenCountW-1:0] bank_count[Banks];  // token beats in the bank
+  logic [BankW-1:0] bank_rdata[Banks];
+  phase_t bank_phase[Banks];
   logic fill_accept;
   logic [TokenCountW-1:0] fill_count;
   logic fill_any_unmasked;
   fp32_t [QueryLanes-1:0] fill_score_max;
 
-  assign score_in.ready = rst_n && !flush && !bank_full[fill_bank];
+  // BANK SELECTION
+  // The bank pointers count 0 to 2, so each read is a three-way mux and no
+  // index can run past the arrays.
+  logic fill_full;
+  logic prep_full;
+  logic prep_ready;
+  bank_meta_t prep_bank_meta;
+  logic drain_ready;
+  logic [TokenCountW-1:0] drain_count;
+  phase_t drain_phase;
+  logic [TileTokens-1:0] drain_mask;
+
+  always_comb begin
+    fill_full = bank_full[0];
+    prep_full = bank_full[0];
+    prep_ready = bank_ready[0];
+    prep_bank_meta = bank_meta[0];
+    drain_ready = bank_ready[0];
+    drain_count = bank_count[0];
+    drain_phase = bank_phase[0];
+    drain_mask = bank_mask[0];
+    for (int bank = 1; bank < Banks; bank++) begin
+      if (fill_bank == BankSelW'(bank)) fill_full = bank_full[bank];
+      if (prep_bank == BankSelW'(bank)) begin
+        prep_full = bank_full[bank];
+        prep_ready = bank_ready[bank];
+        prep_bank_meta = bank_meta[bank];
+      end
+      if (drain_bank == BankSelW'(bank)) begin
+        drain_ready = bank_ready[bank];
+        drain_count = bank_count[bank];
+        drain_phase = bank_phase[bank];
+        drain_mask  = bank_mask[bank];
+      end
+    end
+  end
+
+  assign score_in.ready = rst_n && !flush && !fill_full;
   assign fill_accept = score_in.valid && score_in.ready;
 
   // running tile max and counts of the bank being filled
   always_ff @(posedge clk) begin
     if (flush_or_reset) begin
-      fill_bank <= 1'b0;
+      fill_bank <= '0;
       fill_count <= '0;
       fill_any_unmasked <= 1'b0;
       for (int lane = 0; lane < QueryLanes; lane++) fill_score_max[lane] <= Fp32NegInf;
     end else if (fill_accept) begin
       if (score_in.last) begin
-        fill_bank <= !fill_bank;
+        fill_bank <= next_bank(fill_bank);
         fill_count <= '0;
         fill_any_unmasked <= 1'b0;
         for (int lane = 0; lane < QueryLanes; lane++) fill_score_max[lane] <= Fp32NegInf;
@@ -160,7 +231,7 @@ module gxa_softmax
   fp32_t [QueryLanes-1:0] shift_value;
   logic [QueryLanes-1:0] seen_old;
 
-  assign prep_start = !prep_busy && bank_full[prep_bank] && !bank_ready[prep_bank];
+  assign prep_start = !prep_busy && prep_full && !prep_ready;
   assign prep_done = prep_busy && prep_step == PrepStages[$bits(prep_step)-1:0];
   assign prep_owns_state = attention && !prep_meta.ticket.drain_only;
 
@@ -174,10 +245,10 @@ module gxa_softmax
     fp32_t k_tile;
     fp32_t k_old;
 
-    gxa_score_fmul u_scale (
+    gxa_fp32_mul u_scale (
         .clk    (clk),
         .en     (1'b1),
-        .a      (prep_meta.score_max[lane]),
+        .a      (clamp_score(prep_meta.score_max[lane])),
         .b      (Log2E),
         .product(y_max[lane])
     );
@@ -190,7 +261,7 @@ module gxa_softmax
         k_old
     )) ? k_tile : k_old;
 
-    gxa_score_fadd u_shift (
+    gxa_fp32_add u_shift (
         .clk(clk),
         .en (1'b1),
         .a  (k_new_held[lane]),
@@ -203,37 +274,27 @@ module gxa_softmax
     if (flush_or_reset) begin
       prep_busy <= 1'b0;
       prep_step <= '0;
-      prep_bank <= 1'b0;
+      prep_bank <= '0;
     end else if (prep_start) begin
       prep_busy <= 1'b1;
       prep_step <= '0;
     end else if (prep_done) begin
       prep_busy <= 1'b0;
-      prep_bank <= !prep_bank;
+      prep_bank <= next_bank(prep_bank);
     end else if (prep_busy) begin
       prep_step <= prep_step + 1'b1;
     end
   end
 
-  // k_new settles two cycles after the start and feeds the subtraction.
+  // k_new settles MulStages cycles after the start and feeds the subtraction.
   always_ff @(posedge clk) begin
-    if (prep_start) prep_meta <= bank_meta[prep_bank];
-    if (prep_busy && prep_step == 'd2) k_new_held <= k_new;
+    if (prep_start) prep_meta <= prep_bank_meta;
+    if (prep_busy && prep_step == MulStages[$bits(prep_step)-1:0]) k_new_held <= k_new;
   end
 
-  // per-bank phase results for the drain
-  typedef struct packed {
-    ticket_t                           ticket;
-    logic [QueryLanes-1:0][ShiftW-1:0] shift;
-    logic [QueryLanes-1:0]             shift_flush;
-    fp32_t [QueryLanes-1:0]            k;
-    logic [QueryLanes-1:0]             qflag_input;
-    logic [QueryLanes-1:0]             qflag_result;
-    logic                              attention;
-  } phase_t;
-
-  phase_t bank_phase [2];
   phase_t prep_phase;
+  logic [QueryLanes-1:0] sticky_input;
+  logic [QueryLanes-1:0] no_finite_max;
 
   always_comb begin
     prep_phase.ticket = prep_meta.ticket;
@@ -256,8 +317,16 @@ module gxa_softmax
         prep_phase.shift_flush[lane] = 1'b0;
       end
     end
-    prep_phase.qflag_input = prep_meta.qflag_input |
+    sticky_input = prep_meta.qflag_input |
         (prep_meta.ticket.first_tile ? '0 : flag_input_state[prep_meta.ticket.group]);
+    // A query whose every unmasked score was -Inf (a key element passed on
+    // under the NaN policy) keeps k at -Inf and gets NaN for p. It is flagged
+    // at the head's last phase, because a later finite score flushes the NaN.
+    for (int lane = 0; lane < QueryLanes; lane++) begin
+      no_finite_max[lane] = attention && prep_meta.ticket.last_tile &&
+          (seen_old[lane] || prep_meta.any_unmasked) && k_new_held[lane] == Fp32NegInf;
+    end
+    prep_phase.qflag_input = sticky_input | no_finite_max;
     prep_phase.qflag_result = prep_meta.qflag_result |
         (prep_meta.ticket.first_tile ? '0 : flag_result_state[prep_meta.ticket.group]);
   end
@@ -268,7 +337,7 @@ module gxa_softmax
     end
     if (prep_done) bank_phase[prep_bank] <= prep_phase;
     if (prep_done && !prep_meta.ticket.drain_only) begin
-      flag_input_state[prep_meta.ticket.group]  <= prep_phase.qflag_input;
+      flag_input_state[prep_meta.ticket.group]  <= sticky_input;
       flag_result_state[prep_meta.ticket.group] <= prep_phase.qflag_result;
     end
     if (prep_done && prep_owns_state) begin
@@ -292,9 +361,8 @@ module gxa_softmax
   logic returned_read;
   logic held;
   logic [BankW-1:0] held_scores;
-  logic [BankW-1:0] bank_rdata[2];
   logic [BankW-1:0] scores_now;
-  logic returned_bank;
+  logic [BankSelW-1:0] returned_bank;
 
   typedef struct packed {
     logic              valid;
@@ -308,16 +376,16 @@ module gxa_softmax
   drain_meta_t returned_meta;
   drain_meta_t meta[DrainStages];
 
-  assign drain_active = bank_ready[drain_bank];
-  assign drain_empty  = bank_count[drain_bank] == '0;
+  assign drain_active = drain_ready;
+  assign drain_empty  = drain_count == '0;
   assign drain_issue  = drain_active && advance;
-  assign drain_last   = drain_empty || (drain_token + 1'b1 == bank_count[drain_bank]);
+  assign drain_last   = drain_empty || (drain_token + 1'b1 == drain_count);
 
   always_ff @(posedge clk) begin
     if (flush_or_reset) begin
       bank_full   <= '0;
       bank_ready  <= '0;
-      drain_bank  <= 1'b0;
+      drain_bank  <= '0;
       drain_token <= '0;
     end else begin
       if (fill_accept && score_in.last) bank_full[fill_bank] <= 1'b1;
@@ -325,7 +393,7 @@ module gxa_softmax
       if (drain_issue && drain_last) begin
         bank_full[drain_bank] <= 1'b0;
         bank_ready[drain_bank] <= 1'b0;
-        drain_bank <= !drain_bank;
+        drain_bank <= next_bank(drain_bank);
         drain_token <= '0;
       end else if (drain_issue) begin
         drain_token <= drain_token + 1'b1;
@@ -333,13 +401,13 @@ module gxa_softmax
     end
   end
 
-  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     logic ram_en;
     logic ram_we;
     logic [TokenW-1:0] ram_addr;
 
-    assign ram_we   = fill_accept && score_in.token_valid && fill_bank == bank;
-    assign ram_en   = ram_we || (drain_issue && !drain_empty && drain_bank == bank);
+    assign ram_we   = fill_accept && score_in.token_valid && fill_bank == BankSelW'(bank);
+    assign ram_en   = ram_we || (drain_issue && !drain_empty && drain_bank == BankSelW'(bank));
     assign ram_addr = ram_we ? score_in.token : TokenW'(drain_token);
 
     gxa_ram_1rw #(
@@ -375,11 +443,11 @@ module gxa_softmax
 
   always_ff @(posedge clk) begin
     if (drain_issue) begin
-      returned_meta.phase <= bank_phase[drain_bank];
+      returned_meta.phase <= drain_phase;
       returned_meta.token_valid <= !drain_empty;
       returned_meta.token <= TokenW'(drain_token);
       returned_meta.last <= drain_last;
-      returned_meta.mask <= drain_empty || bank_mask[drain_bank][TokenW'(drain_token)];
+      returned_meta.mask <= drain_empty || drain_mask[TokenW'(drain_token)];
       returned_meta.valid <= 1'b1;
     end
     if (!advance && returned_valid && returned_read && !held) held_scores <= scores_now;
@@ -387,7 +455,11 @@ module gxa_softmax
 
   always_ff @(posedge clk) if (drain_issue) returned_bank <= drain_bank;
 
-  assign scores_now = bank_rdata[returned_bank];
+  always_comb begin
+    scores_now = bank_rdata[0];
+    for (int bank = 1; bank < Banks; bank++)
+    if (returned_bank == BankSelW'(bank)) scores_now = bank_rdata[bank];
+  end
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -409,17 +481,17 @@ module gxa_softmax
 
   for (genvar lane = 0; lane < QueryLanes; lane++) begin : g_exp
     fp32_t neg_k;
-    assign neg_k = {!meta[1].phase.k[lane][31], meta[1].phase.k[lane][30:0]};
+    assign neg_k = {!meta[MulStages-1].phase.k[lane][31], meta[MulStages-1].phase.k[lane][30:0]};
 
-    gxa_score_fmul u_scale (
+    gxa_fp32_mul u_scale (
         .clk    (clk),
         .en     (advance),
-        .a      (scores[lane*32+:32]),
+        .a      (clamp_score(scores[lane*32+:32])),
         .b      (Log2E),
         .product(y[lane])
     );
 
-    gxa_score_fadd u_subtract (
+    gxa_fp32_add u_subtract (
         .clk(clk),
         .en (advance),
         .a  (y[lane]),
@@ -606,13 +678,13 @@ module gxa_softmax
   assign prob_out.qflag_input = beat_out.qflag_input;
   assign prob_out.qflag_result = beat_out.qflag_result;
 
-  assign idle = bank_full == '0 && !prep_busy && !returned_valid && !out_valid &&
-      !prob_out.valid && !(|drain_valids());
+  logic [DrainStages-1:0] drain_valids;
 
-  function automatic logic [DrainStages-1:0] drain_valids();
-    logic [DrainStages-1:0] valids;
-    for (int stage = 0; stage < DrainStages; stage++) valids[stage] = meta[stage].valid;
-    return valids;
-  endfunction
+  always_comb begin
+    for (int stage = 0; stage < DrainStages; stage++) drain_valids[stage] = meta[stage].valid;
+  end
+
+  assign idle = bank_full == '0 && !prep_busy && !returned_valid && !out_valid &&
+      !prob_out.valid && !(|drain_valids);
 
 endmodule

@@ -1,3 +1,7 @@
 -f rtl/common.f
 -f rtl/score.f
+rtl/acc/gxa_fp32_add.sv
+rtl/acc/gxa_fp32_mul.sv
+rtl/assert/gxa_handshake_chk.sv
+rtl/assert/gxa_score_array_chk.sv
 dv/unit/score_array/tb_score_array.sv

@@ -1,3 +1,7 @@
 -f rtl/common.f
 -f rtl/score.f
+rtl/acc/gxa_fp32_add.sv
+rtl/acc/gxa_fp32_mul.sv
+rtl/assert/gxa_handshake_chk.sv
+rtl/assert/gxa_softmax_chk.sv
 dv/unit/softmax/tb_softmax.sv
