@@ -1,0 +1,9 @@
+-f rtl/gxa.f
+rtl/gxa_top.sv
+-f rtl/assert.f
+dv/mem/gxa_axi_mem_pkg.sv
+dv/mem/gxa_axi_mem.sv
+dv/model/gxa_ref_pkg.sv
+dv/model/gxa_ref.c
+dv/top/common/gxa_tb_pkg.sv
++incdir+dv/top/common
