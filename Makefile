@@ -33,7 +33,8 @@ UNIT_TESTS := fifo \
   ref_model axi_mem \
   sequencer beat_demux \
   dequant tile_buf \
-  score_flags softmax_pool score_tile
+  score_flags softmax_pool score_tile \
+  value_acc_reduced normalizer_reduced
 TOP_TESTS :=
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=

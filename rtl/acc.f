@@ -1,3 +1,4 @@
+rtl/acc/gxa_fp_pkg.sv
 rtl/acc/gxa_fp32_add.sv
 rtl/acc/gxa_fp32_mul.sv
 rtl/acc/gxa_value_lane.sv

@@ -61,7 +61,7 @@ module gxa_normalizer
   beat_t entry;
   logic row_end;
 
-  assign drain.ready = advance;
+  assign drain.ready = advance && rst_n;
 
   always_comb begin
     query = 32'(drain.ticket.group) * QueryLanes + 32'(drain.lane);

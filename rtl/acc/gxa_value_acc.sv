@@ -1,6 +1,7 @@
 // Value accumulator: query lanes x dimension lanes over the accumulator SRAM.
 module gxa_value_acc
   import gxa_pkg::*;
+  import gxa_fp_pkg::fp32_max;
 #(
     localparam int unsigned RowElems = 32,  // FP32 values of one SRAM row
     localparam int unsigned RowsPerQuery = DimLanes / RowElems,
@@ -27,7 +28,7 @@ module gxa_value_acc
 );
 
   localparam int unsigned Lanes = QueryLanes * DimLanes;
-  localparam int unsigned FifoDepth = 4;
+  localparam int unsigned FifoDepth = 3;  // rows of 1,024 bits, kept under 4,096 bits of flops
   localparam int unsigned SegmentElems = AxiDataW / 32;
   localparam int unsigned SegmentsPerRow = RowElems / SegmentElems;
   localparam int unsigned HalfW = (SegmentsPerRow > 1) ? $clog2(SegmentsPerRow) : 1;
@@ -77,7 +78,6 @@ module gxa_value_acc
   logic [GroupW-1:0] open_group;
   logic end_in_flight;  // last beat taken, partials not captured yet
   end_info_t end_info;
-  logic end_full;  // captured partials wait in the drain registers
 
   logic hold_ready;
   logic [GroupW-1:0] hold_group;
@@ -97,8 +97,13 @@ module gxa_value_acc
   logic drain_to_sram;
   logic drain_empty_head;
   logic [GroupW-1:0] drain_group;
-  logic [RowW-1:0] rows_written;
-  logic sram_drain_pending;
+  logic fold_issue;
+  logic fold_issue_q;
+  logic [1:0] fold_valid;
+  logic [1:0][DrainRowW-1:0] fold_row;
+  logic [1:0][GroupW-1:0] fold_group;
+  logic [1:0] fold_to_sram;
+  logic [1:0] fold_last;
 
   // ---------------------------------------------------------------------------
   // STAGE A: ACCEPT
@@ -106,6 +111,7 @@ module gxa_value_acc
   logic beat_first, beat_last, beat_compute;
   logic hold_match;
   logic first_ok, last_ok;
+  logic drain_done_in_time;
   logic take;
   logic stale;
   logic b_first_busy, c_first_busy, d_first_busy;
@@ -120,8 +126,9 @@ module gxa_value_acc
       hold_first == prob_stream.ticket.first_tile;
   assign first_ok = hold_match && !hold_busy &&
       (prob_stream.ticket.tokens == '0 || tile.landed[prob_stream.ticket.tile_buf]);
-  assign last_ok = !end_in_flight && !end_full;
-  assign prob_stream.ready = !beat_compute || ((!beat_first || first_ok) && (!beat_last || last_ok));
+  assign last_ok = !end_in_flight && (!drain_active || drain_done_in_time);
+  assign prob_stream.ready = rst_n &&
+      (!beat_compute || ((!beat_first || first_ok) && (!beat_last || last_ok)));
   assign take = prob_stream.valid && prob_stream.ready && !flush;
 
   assign tile.rd_en = take && beat_compute && prob_stream.token_valid;
@@ -330,7 +337,7 @@ module gxa_value_acc
   logic [RowW-1:0] reload_rows;
   logic sram_write;
   logic reload_read;
-  logic wait_for_drain;
+  logic row_pending;
   logic [SramW-1:0] sram_rdata;
 
   assign reload_rows = pooled ? RowW'(RowsPerQuery) : RowW'(RowsPerGroup);
@@ -342,16 +349,24 @@ module gxa_value_acc
   assign redirect = prob_stream.valid && beat_compute && !phase_open && !hold_match &&
       !reload_active && !flush &&
       !(want_valid && want_group == prob_stream.ticket.group && want_first == prob_stream.ticket.first_tile);
-  assign reload_start = want_valid && !reload_active && !hold_ready && !hold_busy &&
-      !(take && beat_first) && !redirect && (want_first || !reload_blocked);
+  // An SRAM reload may start while the previous phase's first beat is still in
+  // stages B to D. Its first row lands two cycles later, no earlier than stage
+  // D, where the hold register is read for the last time. An identity load
+  // lands at once and waits for the beat to leave stage D.
+  assign reload_start = want_valid && !reload_active && !hold_ready &&
+      !(take && beat_first) && !redirect && (want_first ? !hold_busy : !reload_blocked);
   assign identity_load = reload_start && want_first;
 
-  // rows of a group still being drained are read only once written
-  assign wait_for_drain = end_full && !drain_active && !end_info.ticket.last_tile &&
-      end_info.ticket.group == want_group;
-  assign reload_read = reload_active && reload_row < reload_rows && !sram_write &&
-      !wait_for_drain &&
-      (!(sram_drain_pending && drain_group == want_group) || reload_row < rows_written);
+  // A row of the wanted group is read only once its drain has written it. The
+  // next drain can start while the last rows of the previous one are still in
+  // the fold, so the check looks at the drain being issued and at the first
+  // fold stage. The second stage is the write itself, which blocks the read.
+  assign row_pending = (drain_active && drain_to_sram && drain_group == want_group &&
+                        32'(drain_row) <= 32'(reload_row)) ||
+      (fold_valid[0] && fold_to_sram[0] && fold_group[0] == want_group &&
+       32'(fold_row[0]) == 32'(reload_row));
+
+  assign reload_read = reload_active && reload_row < reload_rows && !sram_write && !row_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || job_start) begin
@@ -416,12 +431,6 @@ module gxa_value_acc
   // DRAIN AND FOLD
   // ---------------------------------------------------------------------------
   logic drain_start;
-  logic fold_issue;
-  logic fold_issue_q;
-  logic [1:0] fold_valid;
-  logic [1:0][DrainRowW-1:0] fold_row;
-  logic [1:0] fold_to_sram;
-  logic [1:0] fold_last;
   logic [RowW-1:0] row_in_group;
   fp32_t [RowElems-1:0] fold_a, fold_b, fold_sum;
   logic fifo_in_ready, fifo_out_valid, fifo_out_ready;
@@ -429,7 +438,18 @@ module gxa_value_acc
   row_entry_t fifo_in, fifo_out;
   end_info_t drain_info;
 
-  assign drain_start = end_full && !drain_active;
+  logic [DrainRowW-1:0] rows_left;
+
+  // The drain starts as the late partials are captured. A phase's last beat
+  // is taken while the previous drain still runs, provided that drain reads
+  // its last row no later than the cycle in which the new early partials are
+  // captured (four cycles after the beat). SRAM drains issue every other
+  // cycle, so that point is known; a drain to the normalizer can stall and
+  // must be issuing its last row.
+  assign drain_start = capture_late;
+  assign rows_left = drain_rows - drain_row;
+  assign drain_done_in_time = (rows_left == DrainRowW'(1) && fold_issue) ||
+      (drain_to_sram && (rows_left == DrainRowW'(2) || (rows_left == DrainRowW'(3) && fold_issue)));
 
   // writes to the SRAM never come in consecutive cycles, so reads interleave
   always_comb begin
@@ -440,15 +460,12 @@ module gxa_value_acc
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || job_start) begin
-      end_full <= 1'b0;
       drain_active <= 1'b0;
       drain_row <= '0;
       drain_rows <= '0;
       drain_to_sram <= 1'b0;
       drain_empty_head <= 1'b0;
       drain_group <= '0;
-      rows_written <= '0;
-      sram_drain_pending <= 1'b0;
       fold_issue_q <= 1'b0;
       fold_valid <= '0;
       fold_to_sram <= '0;
@@ -459,8 +476,6 @@ module gxa_value_acc
       fold_to_sram <= {fold_to_sram[0], drain_to_sram};
       fold_last <= {fold_last[0], fold_issue && drain_row + 1'b1 == drain_rows};
 
-      if (capture_late) end_full <= 1'b1;
-
       if (drain_start) begin
         drain_active <= 1'b1;
         drain_row <= '0;
@@ -468,8 +483,6 @@ module gxa_value_acc
         drain_empty_head <= end_info.ticket.first_tile && end_info.ticket.last_tile &&
             end_info.ticket.tokens == '0;
         drain_group <= end_info.ticket.group;
-        rows_written <= '0;
-        sram_drain_pending <= !end_info.ticket.last_tile;
         if (pooled) drain_rows <= DrainRowW'(RowsPerQuery);
         else if (end_info.ticket.first_tile && end_info.ticket.last_tile &&
                  end_info.ticket.tokens == '0)
@@ -477,21 +490,14 @@ module gxa_value_acc
         else drain_rows <= DrainRowW'(RowsPerGroup);
       end else if (fold_issue) begin
         drain_row <= drain_row + 1'b1;
-        if (drain_row + 1'b1 == drain_rows) begin
-          drain_active <= 1'b0;
-          end_full <= 1'b0;
-        end
-      end
-
-      if (sram_write) begin
-        rows_written <= rows_written + 1'b1;
-        if (fold_last[1]) sram_drain_pending <= 1'b0;
+        if (drain_row + 1'b1 == drain_rows) drain_active <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
     fold_row <= {fold_row[0], drain_row};
+    fold_group <= {fold_group[0], drain_group};
     if (drain_start) drain_info <= end_info;
   end
 
@@ -520,17 +526,6 @@ module gxa_value_acc
     );
   end
 
-  function automatic fp32_t fp32_max(fp32_t left, fp32_t right);
-    logic left_nan, right_nan, right_larger;
-    left_nan  = left[30:23] == 8'hff && left[22:0] != '0;
-    right_nan = right[30:23] == 8'hff && right[22:0] != '0;
-    if (left_nan || right_nan) return Fp32QuietNan;
-    if (left[31] != right[31]) right_larger = left[31];
-    else if (left[31]) right_larger = right[30:0] < left[30:0];
-    else right_larger = right[30:0] > left[30:0];
-    return right_larger ? right : left;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // ACCUMULATOR SRAM
   // ---------------------------------------------------------------------------
@@ -538,7 +533,7 @@ module gxa_value_acc
 
   assign sram_write = fold_valid[1] && fold_to_sram[1];
   assign sram_addr = sram_write ?
-      SramAddrW'(32'(drain_group) * RowsPerGroup + 32'(fold_row[1])) :
+      SramAddrW'(32'(fold_group[1]) * RowsPerGroup + 32'(fold_row[1])) :
       SramAddrW'(32'(want_group) * RowsPerGroup + 32'(reload_row));
 
   gxa_ram_1rw #(
@@ -615,7 +610,7 @@ module gxa_value_acc
   // IDLE
   // ---------------------------------------------------------------------------
   assign idle = !(b_valid || c_valid || d_first || d_last || capture_early || capture_late ||
-                  phase_open || end_in_flight || end_full || drain_active || (|fold_valid) ||
+                  phase_open || end_in_flight || drain_active || (|fold_valid) ||
                   fifo_out_valid || reload_active || reload_data_valid);
 
 endmodule

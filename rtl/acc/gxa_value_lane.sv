@@ -1,6 +1,7 @@
 // One FP32 accumulator lane: acc = acc x 2^-shift + p x v, with even and odd partial sums.
 module gxa_value_lane
   import gxa_pkg::*;
+  import gxa_fp_pkg::fp32_max;
 #(
     localparam int unsigned ShiftW = 9
 ) (
@@ -83,17 +84,6 @@ module gxa_value_lane
   // ---------------------------------------------------------------------------
   // ACCUMULATE LOOP
   // ---------------------------------------------------------------------------
-  function automatic fp32_t fp32_max(fp32_t left, fp32_t right);
-    logic left_nan, right_nan, right_larger;
-    left_nan  = left[30:23] == 8'hff && left[22:0] != '0;
-    right_nan = right[30:23] == 8'hff && right[22:0] != '0;
-    if (left_nan || right_nan) return Fp32QuietNan;
-    if (left[31] != right[31]) right_larger = left[31];
-    else if (left[31]) right_larger = right[30:0] < left[30:0];
-    else right_larger = right[30:0] > left[30:0];
-    return right_larger ? right : left;
-  endfunction
-
   always_comb begin
     if (mac_first) loop_a = hold_q;
     else if (mac_second) loop_a = identity;

@@ -25,7 +25,7 @@ module gxa_fifo_chk #(
   else $error("fifo empty but valid");
 
   a_count_step : assert property (@(posedge clk) disable iff (!rst_n)
-      1'b1 |=> count == $past(count) + CountW'($past(in_valid && in_ready))
+      rst_n |=> count == $past(count) + CountW'($past(in_valid && in_ready))
                         - CountW'($past(out_valid && out_ready)))
   else $error("fifo count step wrong");
 

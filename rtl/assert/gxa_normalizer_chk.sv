@@ -24,9 +24,11 @@ module gxa_normalizer_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_addr[5:0] == '0)
   else $error("output beat not 64-byte aligned");
 
+  // disable iff sees only the cycle of the check, so a flush under a stalled
+  // beat is excluded in the antecedent
   a_beat_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      out_valid && !out_ready |=> out_valid && $stable(
+      out_valid && !out_ready && !flush |=> out_valid && $stable(
       out_addr
   ) && $stable(
       out_job_last
@@ -37,6 +39,11 @@ module gxa_normalizer_chk
   assert property (@(posedge clk) disable iff (!rst_n || job_start)
       out_valid && out_ready |-> !last_seen)
   else $error("output beat after the job's last beat");
+
+  // the job description changes at job_start, so no beat may be in flight
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> idle)
+  else $error("job started while the normalizer held beats");
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !out_valid)

@@ -2,15 +2,16 @@
 module gxa_value_acc_chk (
     input logic clk,
     input logic rst_n,
+    input logic job_start,
     input logic flush,
     input logic idle,
     input logic take_first,
     input logic hold_ready,
     input logic capture_late,
-    input logic end_full,
+    input logic drain_active,
     input logic sram_write,
     input logic reload_read,
-    input logic hold_busy,
+    input logic hold_rescaling,  // first beat in stage B or C
     input logic reload_data_valid,
     input logic fifo_in_valid,
     input logic fifo_in_ready,
@@ -24,7 +25,7 @@ module gxa_value_acc_chk (
   else $error("phase started without its hold register loaded");
 
   a_capture_free :
-  assert property (@(posedge clk) disable iff (!rst_n || flush) capture_late |-> !end_full)
+  assert property (@(posedge clk) disable iff (!rst_n || flush) capture_late |-> !drain_active)
   else $error("partials captured over an undrained phase");
 
   a_sram_one_op :
@@ -32,19 +33,25 @@ module gxa_value_acc_chk (
   else $error("accumulator SRAM read and written in one cycle");
 
   a_hold_not_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) reload_data_valid |-> !hold_busy)
-  else $error("hold register reloaded while a phase still reads it");
+  assert property (@(posedge clk) disable iff (!rst_n) reload_data_valid |-> !hold_rescaling)
+  else $error("hold register reloaded before a phase's first beat read it");
 
   a_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n || flush) fifo_in_valid |-> fifo_in_ready)
   else $error("drain FIFO overrun");
 
+  // disable iff sees only the cycle of the check, so a flush under a stalled
+  // beat is excluded in the antecedent
   a_drain_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      drain_valid && !drain_ready |=> drain_valid && $stable(
+      drain_valid && !drain_ready && !flush |=> drain_valid && $stable(
       drain_last
   ))
   else $error("drain beat withdrawn");
+
+  a_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> idle)
+  else $error("job started while the value accumulator held work");
 
   a_idle_quiet :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> !drain_valid)
@@ -55,15 +62,16 @@ endmodule
 bind gxa_value_acc gxa_value_acc_chk u_value_acc_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .job_start        (job_start),
     .flush            (flush),
     .idle             (idle),
     .take_first       (take && beat_first),
     .hold_ready       (hold_ready),
     .capture_late     (capture_late),
-    .end_full         (end_full),
+    .drain_active     (drain_active),
     .sram_write       (sram_write),
     .reload_read      (reload_read),
-    .hold_busy        (hold_busy),
+    .hold_rescaling   (b_first_busy || c_first_busy),
     .reload_data_valid(reload_data_valid),
     .fifo_in_valid    (fold_valid[1] && !fold_to_sram[1]),
     .fifo_in_ready    (fifo_in_ready),

@@ -40,7 +40,7 @@ module tb_normalizer;
       .clk    (clk),
       .rst_n  (rst_n),
       .valid  (out.valid),
-      .ready  (out.ready),
+      .ready  (out.ready || flush),  // a flush ends the beat on both sides
       .payload({out.addr, out.data, out.slot, out.job_last})
   );
 
@@ -84,6 +84,7 @@ module tb_normalizer;
   } beat_t;
 
   beat_t expected[$];
+  bit job_done;  // the job's last beat was taken
   fp32_t expected_values[$][];  // per beat, exact quotients for tolerance checks
   int unsigned errors = 0;
   int unsigned beats_checked = 0;
@@ -100,15 +101,10 @@ module tb_normalizer;
     fp32_t acc[DimLanes];
   } row_t;
 
-  task automatic run_job(int queries, int heads, int dim, out_fmt_e fmt, mode_e mode,
-                         logic [63:0] base, int unsigned seed_kind);
-    row_t rows_data[$];
-    int groups, out_rows;
-    bit pooled;
-    pooled = mode != ModeAttention;
-    groups = pooled ? 1 : (queries + QueryLanes - 1) / QueryLanes;
-    out_rows = pooled ? 1 : queries;
+  bit chained;  // the previous job's last beat was just taken, or reset just ended
 
+  task automatic start_job(int queries, int heads, int dim, out_fmt_e fmt, mode_e mode,
+                           logic [63:0] base);
     job_desc = '0;
     job_desc.query_count = 8'(queries);
     job_desc.head_count = 8'(heads);
@@ -119,10 +115,26 @@ module tb_normalizer;
     job_slot = JobSlotW'($urandom());
     expect_input_flag = 0;
     expect_result_flag = 0;
-    @(posedge clk);
+    job_done = 0;
+    if (!chained) @(posedge clk);
+    chained = 0;
     job_start <= 1'b1;
+    #0.5;
+    if (!idle) begin
+      errors++;
+      $error("not idle in the job_start cycle");
+    end
     @(posedge clk);
     job_start <= 1'b0;
+  endtask
+
+  task automatic drive_rows(int queries, int heads, int dim, out_fmt_e fmt, mode_e mode,
+                            logic [63:0] base, int unsigned seed_kind);
+    int groups, out_rows;
+    bit pooled;
+    pooled = mode != ModeAttention;
+    groups = pooled ? 1 : (queries + QueryLanes - 1) / QueryLanes;
+    out_rows = pooled ? 1 : queries;
 
     for (int head = 0; head < heads; head++) begin
       for (int group = 0; group < groups; group++) begin
@@ -181,12 +193,27 @@ module tb_normalizer;
       end
     end
     drain.valid <= 1'b0;
-    while (expected.size() != 0 || !idle) @(posedge clk);
-    @(posedge clk);
+  endtask
+
+  // chain: the next job starts in the cycle after this job's last output beat
+  task automatic run_job(int queries, int heads, int dim, out_fmt_e fmt, mode_e mode,
+                         logic [63:0] base, int unsigned seed_kind, bit chain = 0);
+    start_job(queries, heads, dim, fmt, mode, base);
+    drive_rows(queries, heads, dim, fmt, mode, base, seed_kind);
+    wait (job_done);
     if (nonfinite_input !== expect_input_flag || nonfinite_result !== expect_result_flag) begin
       errors++;
       $error("job flags input %b result %b, expected %b %b", nonfinite_input, nonfinite_result,
              expect_input_flag, expect_result_flag);
+    end
+    if (chain) begin
+      chained = 1;
+    end else begin
+      repeat (2) @(posedge clk);
+      if (!idle || expected.size() != 0) begin
+        errors++;
+        $error("not idle after the job's last beat");
+      end
     end
   endtask
 
@@ -259,6 +286,7 @@ module tb_normalizer;
         want = expected.pop_front();
         void'(expected_values.pop_front());
         beats_checked++;
+        if (out.job_last) job_done = 1;
         if (out.addr !== want.addr || out.job_last !== want.job_last || out.slot !== job_slot) begin
           errors++;
           $error("beat address %h last %b, expected %h last %b", out.addr, out.job_last,
@@ -290,15 +318,112 @@ module tb_normalizer;
 
   always @(posedge clk) out.ready <= $urandom_range(0, 3) != 0;
 
+  task automatic job(int queries, int heads, int dim, out_fmt_e fmt, mode_e mode,
+                     logic [63:0] base, int unsigned seed_kind, bit chain = 0);
+    check_fmt = fmt;
+    run_job(queries, heads, dim, fmt, mode, base, seed_kind, chain);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // FLUSH AND RESET
+  // ---------------------------------------------------------------------------
+  // After a flush or reset no beat of the ended job may come out until the
+  // next job_start.
+  bit ended;
+
+  always @(posedge clk) begin
+    if (job_start) ended <= 1'b0;
+    if (ended && out.valid) begin
+      errors++;
+      $error("output beat of an ended job at %h", out.addr);
+    end
+    if (!rst_n && drain.ready) begin
+      errors++;
+      $error("drain beat accepted in reset");
+    end
+  end
+
+  typedef enum int {
+    AfterStart,
+    OutputStalled,  // a beat waits at the output with more in the pipeline
+    HalfBeat  // BF16: the even segment waits for its odd partner
+  } end_point_e;
+
+  localparam int unsigned FlushIdleCycles = 4;
+
+  task automatic wait_point(end_point_e point);
+    case (point)
+      AfterStart: ;
+      OutputStalled: @(posedge clk iff (out.valid && !out.ready && u_dut.valid_pipe != '0));
+      HalfBeat: @(posedge clk iff (u_dut.last_valid && !u_dut.last_beat.odd_segment));
+      default: ;
+    endcase
+  endtask
+
+  // Runs a job up to the point and ends it there by a flush pulse or by a
+  // reset of three cycles. The job after it must start clean.
+  task automatic run_ended(string name, bit by_reset, end_point_e point, int queries,
+                           int heads, int dim, out_fmt_e fmt, logic [63:0] base);
+    int start_errors;
+    bit reached;
+    int cycles;
+    start_errors = errors;
+    reached = 0;
+    check_fmt = fmt;
+    start_job(queries, heads, dim, fmt, ModeAttention, base);
+    fork
+      begin
+        drive_rows(queries, heads, dim, fmt, ModeAttention, base, 0);
+        wait (job_done);
+      end
+      begin
+        wait_point(point);
+        reached = 1;
+      end
+    join_any
+    disable fork;
+    if (!reached) begin
+      errors++;
+      $error("%s: the job ended before the flush point", name);
+    end
+    drain.valid <= 1'b0;
+    if (by_reset) begin
+      rst_n <= 1'b0;
+      @(posedge clk);
+      ended <= 1'b1;
+      repeat (2) @(posedge clk);
+      expected.delete();
+      expected_values.delete();
+      rst_n <= 1'b1;
+      chained = 1;  // the next job_start comes in the first cycle after reset
+      $display("%s: reset released, %s", name, errors == start_errors ? "ok" : "FAILED");
+    end else begin
+      flush <= 1'b1;
+      @(posedge clk);
+      flush <= 1'b0;
+      ended <= 1'b1;
+      cycles = 0;
+      #0.5;
+      expected.delete();
+      expected_values.delete();
+      while (!idle && cycles <= FlushIdleCycles) begin
+        @(posedge clk);
+        #0.5;
+        cycles++;
+      end
+      if (!idle) begin
+        errors++;
+        $error("%s: not idle %0d cycles after the flush", name, cycles);
+      end
+      repeat (20) @(posedge clk);
+      $display("%s: idle %0d cycles after the flush cycle, %s", name, cycles,
+               errors == start_errors ? "ok" : "FAILED");
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  task automatic job(int queries, int heads, int dim, out_fmt_e fmt, mode_e mode,
-                     logic [63:0] base, int unsigned seed_kind);
-    check_fmt = fmt;
-    run_job(queries, heads, dim, fmt, mode, base, seed_kind);
-  endtask
-
   initial begin
     rst_n = 1'b0;
     job_start = 1'b0;
@@ -310,6 +435,7 @@ module tb_normalizer;
     rst_n <= 1'b1;
     @(posedge clk);
 
+`ifndef GXA_REDUCED
     job(8, 1, 32, OutFp32, ModeAttention, 64'h1000, 0);
     job(8, 1, 32, OutBf16, ModeAttention, 64'h2000, 0);
     job(5, 2, 64, OutBf16, ModeAttention, 64'h1_0000_0040, 0);
@@ -323,6 +449,46 @@ module tb_normalizer;
     job(40, 3, 64, OutBf16, ModePoolSum, 64'h9000, 0);  // pooled rows, all lanes sent
     job(1, 4, 128, OutFp32, ModePoolMean, 64'ha000, 0);
     job(2, 2, 32, OutBf16, ModePoolMax, 64'hb000, 1);
+
+    // back to back, each job_start in the cycle after the last output beat
+    job(16, 1, 128, OutBf16, ModeAttention, 64'hc000, 0, 1);
+    job(8, 2, 64, OutFp32, ModeAttention, 64'hd000, 2, 1);  // flags must clear
+    job(3, 1, 32, OutBf16, ModePoolMax, 64'he000, 0, 1);
+    job(24, 1, 96, OutFp32, ModeAttention, 64'hf000, 0);
+
+    // flush and reset in mid-job, each followed by a job that must be correct
+    run_ended("flush after job_start", 0, AfterStart, 16, 1, 128, OutFp32, 64'h1_0000);
+    job(8, 1, 64, OutFp32, ModeAttention, 64'h1_1000, 0);
+    run_ended("flush with the output stalled", 0, OutputStalled, 16, 2, 128, OutFp32, 64'h1_2000);
+    job(8, 1, 128, OutBf16, ModeAttention, 64'h1_3000, 0);
+    run_ended("flush with half a BF16 beat", 0, HalfBeat, 16, 2, 128, OutBf16, 64'h1_4000);
+    job(8, 1, 128, OutBf16, ModeAttention, 64'h1_5000, 1);
+    run_ended("reset with the output stalled", 1, OutputStalled, 16, 2, 128, OutBf16, 64'h1_6000);
+    job(8, 2, 64, OutBf16, ModeAttention, 64'h1_7000, 0);
+    run_ended("reset with half a BF16 beat", 1, HalfBeat, 16, 2, 64, OutBf16, 64'h1_8000);
+    job(12, 1, 96, OutFp32, ModeAttention, 64'h1_9000, 0);
+`else
+    // two query lanes and 32 dimensions; head_dim is always 32
+    job(4, 1, 32, OutFp32, ModeAttention, 64'h1000, 0);
+    job(4, 2, 32, OutBf16, ModeAttention, 64'h2000, 0);
+    job(3, 2, 32, OutFp32, ModeAttention, 64'h1_0000_0040, 0);
+    job(1, 2, 32, OutBf16, ModeAttention, 64'h3000, 1);  // ties to even, l = 1
+    job(2, 1, 32, OutFp32, ModeAttention, 64'h6000, 2);  // overflow to infinity
+    job(2, 1, 32, OutBf16, ModeAttention, 64'h7000, 2);
+    job(4, 2, 32, OutBf16, ModePoolSum, 64'h9000, 0);
+    job(1, 2, 32, OutFp32, ModePoolMean, 64'ha000, 0);
+    job(2, 2, 32, OutBf16, ModePoolMax, 64'hb000, 1);
+    job(4, 2, 32, OutBf16, ModeAttention, 64'hc000, 0, 1);
+    job(2, 2, 32, OutFp32, ModeAttention, 64'hd000, 2, 1);
+    job(3, 1, 32, OutBf16, ModePoolMax, 64'he000, 0, 1);
+    job(4, 1, 32, OutFp32, ModeAttention, 64'hf000, 0);
+    run_ended("flush after job_start", 0, AfterStart, 4, 2, 32, OutFp32, 64'h1_0000);
+    job(4, 1, 32, OutFp32, ModeAttention, 64'h1_1000, 0);
+    run_ended("flush with the output stalled", 0, OutputStalled, 4, 2, 32, OutFp32, 64'h1_2000);
+    job(4, 1, 32, OutBf16, ModeAttention, 64'h1_3000, 0);
+    run_ended("reset with the output stalled", 1, OutputStalled, 4, 2, 32, OutFp32, 64'h1_6000);
+    job(3, 2, 32, OutBf16, ModeAttention, 64'h1_7000, 0);
+`endif
 
     $display("normalizer: %0d beats checked, %0d BF16 beats compared bit for bit", beats_checked,
              ties_checked);

@@ -61,6 +61,9 @@ module tb_value_acc;
   bit steady = 0;  // no stream gaps, no drain stalls, tiles land at once
   int stream_cycles;
   int token_beats;
+  int phases[3];  // first tile, middle tiles, last tile
+  int last_stalls[3];  // cycles a phase's last beat waited
+  int other_stalls[3];
 
   function automatic int tile_tokens(int tile_index);
     if (job_tiles == 0) return 0;
@@ -325,6 +328,13 @@ module tb_value_acc;
   always @(posedge clk) begin
     if (rst_n && prob.valid && !prob.ticket.drain_only) stream_cycles++;
     if (rst_n && prob.valid && prob.ready && prob.token_valid) token_beats++;
+    if (rst_n && prob.valid && !prob.ticket.drain_only) begin
+      int kind;
+      kind = prob.ticket.first_tile ? 0 : (prob.ticket.last_tile ? 2 : 1);
+      if (prob.ready && prob.last) phases[kind]++;
+      if (!prob.ready && prob.last) last_stalls[kind]++;
+      if (!prob.ready && !prob.last) other_stalls[kind]++;
+    end
   end
 
   int expect_head, expect_group, expect_lane, expect_segment;
@@ -400,12 +410,32 @@ module tb_value_acc;
   end
 
   // ---------------------------------------------------------------------------
+  // FLUSH AND RESET MONITORS
+  // ---------------------------------------------------------------------------
+  // After a flush or reset nothing of the ended job may come out until the
+  // next job_start.
+  bit ended;
+
+  always @(posedge clk) begin
+    if (job_start) ended <= 1'b0;
+    if (ended && (tile.rd_en || tile.release_en || drain.valid)) begin
+      errors++;
+      $error("work of an ended job after its flush or reset: rd_en %b release_en %b drain %b",
+             tile.rd_en, tile.release_en, drain.valid);
+    end
+    if (!rst_n && prob.ready) begin
+      errors++;
+      $error("probability beat accepted in reset");
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  task automatic run(string name, int heads, int tiles_count, int last_tokens, int queries,
-                     int dim, mode_e mode, int big_shift_tile);
-    int start_errors;
-    start_errors = errors;
+  bit chained;  // the previous job's last drain beat was just taken, or reset just ended
+
+  task automatic start_job(int heads, int tiles_count, int last_tokens, int queries, int dim,
+                           mode_e mode, int big_shift_tile);
     make_job(heads, tiles_count, last_tokens, queries, dim, mode, big_shift_tile);
     job_desc = '0;
     job_desc.query_count = 8'(queries);
@@ -423,20 +453,131 @@ module tb_value_acc;
     buffer_fill[0] = -1;
     buffer_fill[1] = -1;
     tile.landed <= '0;
-    @(posedge clk);
+    if (!chained) @(posedge clk);
+    chained = 0;
     job_start <= 1'b1;
+    #0.5;
+    if (!idle) begin
+      errors++;
+      $error("not idle in the job_start cycle");
+    end
     @(posedge clk);
     job_start <= 1'b0;
     stream_cycles = 0;
     token_beats = 0;
+    phases = '{default: 0};
+    last_stalls = '{default: 0};
+    other_stalls = '{default: 0};
+  endtask
+
+  // chain: the next job starts in the cycle after this job's last drain beat
+  task automatic run(string name, int heads, int tiles_count, int last_tokens, int queries,
+                     int dim, mode_e mode, int big_shift_tile, bit chain = 0);
+    int start_errors;
+    start_errors = errors;
+    start_job(heads, tiles_count, last_tokens, queries, dim, mode, big_shift_tile);
     stream_job();
-    while (!drain_done) @(posedge clk);
-    repeat (4) @(posedge clk);
-    if (!idle) begin
-      errors++;
-      $error("%s: not idle after the last drain", name);
+    wait (drain_done);
+    if (chain) begin
+      chained = 1;
+    end else begin
+      repeat (4) @(posedge clk);
+      if (!idle) begin
+        errors++;
+        $error("%s: not idle after the last drain", name);
+      end
     end
     $display("%s: %s", name, errors == start_errors ? "ok" : "FAILED");
+  endtask
+
+  // Flush points, each a state of the accumulator that the flush must clear.
+  typedef enum int {
+    AfterStart,
+    PhaseOpen,
+    EndInFlight,
+    SramDrainAndReload,
+    DrainToNormalizer
+  } end_point_e;
+
+  localparam int unsigned FlushIdleCycles = 4;
+
+  task automatic wait_point(end_point_e point);
+    case (point)
+      AfterStart: ;
+      PhaseOpen: @(posedge clk iff u_dut.phase_open);
+      EndInFlight: @(posedge clk iff u_dut.end_in_flight);
+      SramDrainAndReload:
+      @(posedge clk iff (u_dut.drain_active && u_dut.drain_to_sram && u_dut.reload_active));
+      DrainToNormalizer: @(posedge clk iff u_dut.fifo_out_valid);
+      default: ;
+    endcase
+  endtask
+
+  // Runs a job up to the point and ends it there by a flush pulse or by a
+  // reset of three cycles. The job after it must start clean.
+  task automatic run_ended(string name, bit by_reset, end_point_e point, int heads,
+                           int tiles_count, int queries, int dim);
+    int start_errors;
+    bit reached;
+    int cycles;
+    start_errors = errors;
+    reached = 0;
+    start_job(heads, tiles_count, TileTokens, queries, dim, ModeAttention, -1);
+    fork
+      begin
+        stream_job();
+        wait (drain_done);
+      end
+      begin
+        wait_point(point);
+        reached = 1;
+      end
+    join_any
+    disable fork;
+    if (!reached) begin
+      errors++;
+      $error("%s: the job ended before the flush point", name);
+    end
+    prob.valid <= 1'b0;
+    if (by_reset) begin
+      rst_n <= 1'b0;
+      @(posedge clk);
+      ended <= 1'b1;
+      repeat (2) @(posedge clk);
+      tile.landed <= '0;
+      buffer_fill[0] = -1;
+      buffer_fill[1] = -1;
+      rst_n <= 1'b1;
+      chained = 1;  // the next job_start comes in the first cycle after reset
+      $display("%s: reset released, %s", name, errors == start_errors ? "ok" : "FAILED");
+    end else begin
+      // The shared FIFO checker compares the count across the one-cycle reset
+      // that a flush gives the drain FIFO, so its count rule is off for the
+      // flush edge alone.
+      $assertoff(0, u_dut.u_drain_fifo.u_fifo_chk.a_count_step);
+      flush <= 1'b1;
+      @(posedge clk);
+      flush <= 1'b0;
+      ended <= 1'b1;
+      cycles = 0;
+      #0.5;
+      while (!idle && cycles <= FlushIdleCycles) begin
+        @(posedge clk);
+        #0.5;
+        cycles++;
+      end
+      if (!idle) begin
+        errors++;
+        $error("%s: not idle %0d cycles after the flush", name, cycles);
+      end
+      $asserton(0, u_dut.u_drain_fifo.u_fifo_chk.a_count_step);
+      tile.landed <= '0;
+      buffer_fill[0] = -1;
+      buffer_fill[1] = -1;
+      repeat (20) @(posedge clk);
+      $display("%s: idle %0d cycles after the flush cycle, %s", name, cycles,
+               errors == start_errors ? "ok" : "FAILED");
+    end
   endtask
 
   initial begin
@@ -455,6 +596,7 @@ module tb_value_acc;
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
 
+`ifndef GXA_REDUCED
     run("four groups, three tiles", 1, 3, TileTokens, 32, 128, ModeAttention, -1);
     run("one group, lanes idle between phases", 1, 3, 40, 8, 64, ModeAttention, -1);
     run("two groups, two heads, partial tile", 2, 2, 17, 16, 96, ModeAttention, -1);
@@ -466,16 +608,76 @@ module tb_value_acc;
     run("pooled mean", 2, 2, 1, 8, 64, ModePoolMean, -1);
     run("pooled max, negative columns", 2, 3, 9, 8, 96, ModePoolMax, -1);
 
+    // back to back, each job_start in the cycle after the last drain beat
+    run("chained: four groups", 1, 2, 33, 32, 128, ModeAttention, -1, 1);
+    run("chained: pooled max after attention", 1, 2, 7, 8, 64, ModePoolMax, -1, 1);
+    run("chained: empty head after pooled", 1, 0, 0, 8, 32, ModeAttention, -1, 1);
+    run("chained: one group after an empty head", 2, 2, 50, 8, 96, ModeAttention, -1);
+
+    // flush and reset in mid-job, each followed by a job that must be correct
+    run_ended("flush after job_start", 0, AfterStart, 1, 3, 32, 128);
+    run("after flush 1", 1, 2, TileTokens, 32, 128, ModeAttention, -1);
+    run_ended("flush in an open phase", 0, PhaseOpen, 1, 3, 32, 128);
+    run("after flush 2", 1, 3, 20, 24, 64, ModeAttention, -1);
+    run_ended("flush before capture", 0, EndInFlight, 1, 3, 32, 128);
+    run("after flush 3", 2, 2, TileTokens, 64, 128, ModeAttention, -1);
+    run_ended("flush in SRAM drain and reload", 0, SramDrainAndReload, 1, 3, 32, 128);
+    run("after flush 4", 1, 3, TileTokens, 32, 128, ModeAttention, -1);
+    run_ended("flush in the drain to the normalizer", 0, DrainToNormalizer, 1, 3, 32, 128);
+    run("after flush 5", 1, 2, 11, 8, 128, ModePoolSum, -1);
+    run_ended("reset in SRAM drain and reload", 1, SramDrainAndReload, 1, 3, 32, 128);
+    run("first cycle after reset", 1, 3, TileTokens, 32, 128, ModeAttention, -1);
+    run_ended("reset in the drain to the normalizer", 1, DrainToNormalizer, 1, 3, 32, 128);
+    run("first cycle after reset, pooled max", 1, 2, 3, 8, 128, ModePoolMax, -1);
+
     // token beats taken per cycle of offered stream, eight groups, no stalls
     steady = 1;
-    run("steady stream, eight groups", 1, 4, TileTokens, 64, 128, ModeAttention, -1);
+    run("steady stream, eight groups", 1, 6, TileTokens, 64, 128, ModeAttention, -1);
     $display("steady stream: %0d token beats in %0d cycles, %.3f a cycle (target %.2f)",
              token_beats, stream_cycles, real'(token_beats) / stream_cycles, StreamTarget);
     if (real'(token_beats) / stream_cycles < StreamTarget) begin
       errors++;
       $error("steady stream below target");
     end
+    foreach (phases[kind]) begin
+      $display("steady stream, %s: %0d phases, %.2f cycles a phase on the last beat, %.2f on others",
+               kind == 0 ? "first tile" : (kind == 1 ? "middle tiles" : "last tile"), phases[kind],
+               real'(last_stalls[kind]) / phases[kind], real'(other_stalls[kind]) / phases[kind]);
+    end
+    if (last_stalls[1] + other_stalls[1] > 2 * phases[1]) begin
+      errors++;
+      $error("middle tiles stall more than two cycles a phase");
+    end
     steady = 0;
+`else
+    // two query lanes, 32 dimensions and 8-token tiles; head_dim is always 32
+    run("two groups, three tiles", 1, 3, TileTokens, 4, 32, ModeAttention, -1);
+    run("one group, partial tile", 1, 3, 5, 2, 32, ModeAttention, -1);
+    run("two heads, three queries", 2, 2, 3, 3, 32, ModeAttention, -1);
+    run("scores -60 then +60, shift 173", 1, 3, TileTokens, 4, 32, ModeAttention, 1);
+    run("empty heads", 2, 0, 0, 4, 32, ModeAttention, -1);
+    run("pooled sum", 1, 3, 6, 1, 32, ModePoolSum, -1);
+    run("pooled mean", 2, 2, 1, 4, 32, ModePoolMean, -1);
+    run("pooled max, negative columns", 2, 3, 2, 2, 32, ModePoolMax, -1);
+    run("chained: two groups", 1, 4, 7, 4, 32, ModeAttention, -1, 1);
+    run("chained: pooled max", 1, 2, 1, 4, 32, ModePoolMax, -1, 1);
+    run("chained: empty head", 2, 0, 0, 3, 32, ModeAttention, -1, 1);
+    run("chained: one group", 2, 3, TileTokens, 1, 32, ModeAttention, -1);
+    run_ended("flush after job_start", 0, AfterStart, 1, 4, 4, 32);
+    run("after flush 1", 1, 2, TileTokens, 4, 32, ModeAttention, -1);
+    run_ended("flush in an open phase", 0, PhaseOpen, 1, 4, 4, 32);
+    run("after flush 2", 2, 3, 4, 3, 32, ModeAttention, -1);
+    run_ended("flush before capture", 0, EndInFlight, 1, 4, 4, 32);
+    run("after flush 3", 1, 3, TileTokens, 4, 32, ModeAttention, -1);
+    run_ended("flush in SRAM drain and reload", 0, SramDrainAndReload, 2, 4, 4, 32);
+    run("after flush 4", 1, 2, TileTokens, 4, 32, ModePoolSum, -1);
+    run_ended("flush in the drain to the normalizer", 0, DrainToNormalizer, 1, 4, 4, 32);
+    run("after flush 5", 2, 2, 5, 4, 32, ModeAttention, -1);
+    run_ended("reset in SRAM drain and reload", 1, SramDrainAndReload, 2, 4, 4, 32);
+    run("first cycle after reset", 1, 3, TileTokens, 4, 32, ModeAttention, -1);
+    run_ended("reset in the drain to the normalizer", 1, DrainToNormalizer, 1, 4, 4, 32);
+    run("first cycle after reset, pooled max", 1, 2, 3, 2, 32, ModePoolMax, -1);
+`endif
 
     $display("value_acc: %0d drain beats", drain_beats);
     if (errors == 0 && drain_beats > 0) $display("TEST PASSED");

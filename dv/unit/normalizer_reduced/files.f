@@ -1,0 +1,7 @@
++define+GXA_REDUCED
+-f rtl/common.f
+-f rtl/assert.f
+-f rtl/acc.f
+rtl/assert/gxa_normalizer_chk.sv
+dv/unit/normalizer/tb_normalizer.sv
+dv/unit/normalizer_reduced/tb_normalizer_reduced.sv

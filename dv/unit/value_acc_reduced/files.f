@@ -1,0 +1,7 @@
++define+GXA_REDUCED
+-f rtl/common.f
+-f rtl/assert.f
+-f rtl/acc.f
+rtl/assert/gxa_value_acc_chk.sv
+dv/unit/value_acc/tb_value_acc.sv
+dv/unit/value_acc_reduced/tb_value_acc_reduced.sv
