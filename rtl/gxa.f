@@ -6,3 +6,4 @@
 -f rtl/score.f
 -f rtl/acc.f
 -f rtl/seq.f
+rtl/gxa_top.sv

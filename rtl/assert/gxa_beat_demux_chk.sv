@@ -4,11 +4,15 @@ module gxa_beat_demux_chk (
     input logic target_served
 );
 
-  // The router has no clock, so the check is a deferred immediate one.
+  // The router has no clock, so the check is a deferred immediate one. From a
+  // random start the read port holds a random beat until its first reset
+  // edge, so the evaluation at time zero is skipped.
   always_comb begin
-    a_client_served :
-    assert final (valid !== 1'b1 || target_served)
-    else $error("beat of a client this port does not serve");
+    if ($time != 0) begin
+      a_client_served :
+      assert final (valid !== 1'b1 || target_served)
+      else $error("beat of a client this port does not serve");
+    end
   end
 
 endmodule

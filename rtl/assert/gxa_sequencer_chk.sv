@@ -15,6 +15,7 @@ module gxa_sequencer_chk
     input desc_t                                     job_desc,
     input logic        [ JobSlotW-1:0]               job_slot,
     input logic                                      flush,
+    input logic                                      job_decided,
     input logic        [IdleUnits-1:0]               unit_idle,
     input logic                                      ticket_valid,
     input logic                                      ticket_ready,
@@ -52,6 +53,27 @@ module gxa_sequencer_chk
       job_slot
   ))
   else $error("job_desc changed while a job is held");
+
+  // DECIDED PULSE
+  logic decided_seen;  // since the last job_start
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) decided_seen <= 1'b0;
+    else if (job_start) decided_seen <= 1'b0;
+    else if (job_decided) decided_seen <= 1'b1;
+  end
+
+  a_decided_once :
+  assert property (@(posedge clk) disable iff (!rst_n) job_decided |-> !decided_seen && !job_start)
+  else $error("second decided pulse for one job");
+
+  a_flush_after_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> $past(job_decided))
+  else $error("flush without the status decided in the cycle before");
+
+  a_decided_not_posting :
+  assert property (@(posedge clk) disable iff (!rst_n) job_decided |-> !result_valid)
+  else $error("decided pulse while a result is offered");
 
   // DISPATCH
   a_room_or_abort :
@@ -134,6 +156,7 @@ bind gxa_sequencer gxa_sequencer_chk #(
     .job_desc    (job_desc),
     .job_slot    (job_slot),
     .flush       (flush),
+    .job_decided (job_decided),
     .unit_idle   (unit_idle),
     .ticket_valid(tickets.valid),
     .ticket_ready(tickets.ready),

@@ -31,6 +31,7 @@ module gxa_completion
     output logic [JobSlots-1:0] room,
     input  logic                job_start,
     input  logic [JobSlotW-1:0] job_slot,
+    input  logic                job_decided,  // status of the running job fixed
     output logic [        31:0] cur_seq,
     input  logic                enable_set,
 
@@ -159,12 +160,28 @@ module gxa_completion
   // ---------------------------------------------------------------------------
   // ABORT
   // ---------------------------------------------------------------------------
-  // A job is live from its allocation until its result is posted. A result
-  // posted in the same cycle as the abort write wins.
+  // A job is live from its allocation until its status is decided. The
+  // running job's status is fixed by the sequencer, often well before its
+  // result is posted after the drain, and an abort in that same cycle misses.
   logic [JobSlots-1:0] live;
   logic [JobSlots-1:0] abort_match;
+  logic [JobSlots-1:0] closed;  // running job's status fixed, result not posted
+  logic [JobSlots-1:0] closing;
 
-  assign live = ((allocated & ~decided) | alloc_onehot) & ~posting;
+  always_comb begin
+    closing = '0;
+    if (job_decided) closing[job_slot] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      closed <= '0;
+    end else begin
+      closed <= (closed | closing) & ~alloc_onehot;
+    end
+  end
+
+  assign live = ((allocated & ~decided & ~closed) | alloc_onehot) & ~posting & ~closing;
 
   always_comb begin
     for (int s = 0; s < JobSlots; s++) begin

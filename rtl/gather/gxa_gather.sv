@@ -270,6 +270,8 @@ module gxa_gather
   logic [1:0] query_req_ready;
   rd_req_t query_req[2];
   logic [1:0] query_busy;
+  logic [1:0][HeadW:0] query_heads_issued;
+  logic [HeadW:0] query_heads;
 
   // Queries load only once the stream is known to hold tokens. An empty
   // stream gets zero-token tickets, which take no query group, so a loaded
@@ -308,8 +310,17 @@ module gxa_gather
         .req_valid    (query_req_valid[port]),
         .req_ready    (query_req_ready[port]),
         .req          (query_req[port]),
-        .busy         (query_busy[port])
+        .busy         (query_busy[port]),
+        .heads_issued (query_heads_issued[port])
     );
+  end
+
+  // Heads whose query bursts have all left, on both ports. Port 1 still holds
+  // the count of the previous job until its walk starts.
+  always_comb begin
+    query_heads = (query_heads_issued[0] < query_heads_issued[1]) ? query_heads_issued[0] :
+        query_heads_issued[1];
+    if (odd_wait) query_heads = '0;
   end
 
   // ROW BURSTS
@@ -333,6 +344,7 @@ module gxa_gather
       .chunk_offset       (chunk_offset),
       .last_tile_tokens   (last_tile_tokens),
       .head_tiles         (head_tiles),
+      .query_heads        (query_heads),
       .fill               (key_fill),
       .scale_release_valid(scale_release_valid[0]),
       .scale_release_entry(scale_release_entry[0]),
@@ -355,6 +367,7 @@ module gxa_gather
       .chunk_offset       (chunk_offset),
       .last_tile_tokens   (last_tile_tokens),
       .head_tiles         (head_tiles),
+      .query_heads        (query_heads),
       .fill               (value_fill),
       .scale_release_valid(scale_release_valid[1]),
       .scale_release_entry(scale_release_entry[1]),

@@ -18,7 +18,8 @@ module gxa_gather_query
     output logic                     req_valid,
     input  logic                     req_ready,
     output rd_req_t                  req,
-    output logic                     busy
+    output logic                     busy,
+    output logic    [       HeadW:0] heads_issued    // heads with every burst of this parity issued
 );
 
   typedef enum logic [1:0] {
@@ -96,9 +97,14 @@ module gxa_gather_query
       beats_left <= '0;
       query <= '0;
       segment <= '0;
+      heads_issued <= '0;
     end else begin
       case (state)
         StateIdle: begin
+          if (start) begin
+            heads_issued <= (groups > (GroupW + 1)'(Parity)) ? '0 :
+                (HeadW + 1)'(job_desc.head_count);
+          end
           if (start && groups > (GroupW + 1)'(Parity)) begin
             state <= StateWait;
             head <= '0;
@@ -124,6 +130,7 @@ module gxa_gather_query
             beats_left <= beats_left - GroupBeatW'(burst_beats);
             {query, segment} <= next_position;
             if (beats_left == GroupBeatW'(burst_beats)) begin
+              if (group + 2 >= groups) heads_issued <= heads_issued + 1'b1;
               if (group + 2 < groups) begin
                 state <= StateWait;
                 group <= group + 2;

@@ -5,23 +5,24 @@ module gxa_gather_rows
 #(
     parameter bit ValueSide = 1'b0
 ) (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  logic                                 start,
-    input  logic                                 flush,
-    input  desc_t                                job_desc,
-    input  logic              [    JobSlotW-1:0] job_slot,
-    input  logic              [MaxNeighbors-1:0] nbr_active,
-    input  logic              [    AxiAddrW-1:0] chunk_offset       [MaxNeighbors],
-    input  logic              [ TokenCountW-1:0] last_tile_tokens,
-    input  logic              [   HeadTileW-1:0] head_tiles,
-           gxa_fill_if.gather                    fill,
-    input  logic                                 scale_release_valid,
-    input  logic              [ ScaleEntryW-1:0] scale_release_entry,
-    output logic                                 req_valid,
-    input  logic                                 req_ready,
-    output rd_req_t                              req,
-    output logic                                 busy
+    input logic clk,
+    input logic rst_n,
+    input logic start,
+    input logic flush,
+    input desc_t job_desc,
+    input logic [JobSlotW-1:0] job_slot,
+    input logic [MaxNeighbors-1:0] nbr_active,
+    input logic [AxiAddrW-1:0] chunk_offset[MaxNeighbors],
+    input logic [TokenCountW-1:0] last_tile_tokens,
+    input logic [HeadTileW-1:0] head_tiles,
+    input logic [HeadW:0] query_heads,  // heads with all queries issued
+    gxa_fill_if.gather fill,
+    input logic scale_release_valid,
+    input logic [ScaleEntryW-1:0] scale_release_entry,
+    output logic req_valid,
+    input logic req_ready,
+    output rd_req_t req,
+    output logic busy
 );
 
   // JOB SHAPE
@@ -257,7 +258,23 @@ module gxa_gather_rows
     if (contiguous && rows_to_page < 7'(row_burst)) row_burst = 3'(rows_to_page);
   end
   assign row_burst_beats = 5'(row_burst) * 5'(beats_per_row);
-  assign row_ok = fill_count > row_tile;
+  // A fill into a buffer that still holds tile t-2 lands only after the score
+  // array has taken t-2, which needs the queries of its head. Port beats are
+  // delivered in issue order, so the rows of tile t must not leave before those
+  // query bursts, or the query beats would wait behind rows that cannot land.
+  logic [StreamW-1:0] tile_in_head;
+  logic [  HeadW+1:0] heads_needed;  // head of tile t-2, plus one
+
+  assign tile_in_head = cur_token >> TokenW;
+  always_comb begin
+    if (tile_in_head >= StreamW'(2)) heads_needed = (HeadW + 2)'(cur_head) + 1'b1;
+    else if (head_tiles >= HeadTileW'(2)) heads_needed = (HeadW + 2)'(cur_head);
+    else if (cur_head != '0) heads_needed = (HeadW + 2)'(cur_head) - 1'b1;
+    else heads_needed = '0;
+  end
+
+  assign row_ok = fill_count > row_tile &&
+      (job_desc.mode != ModeAttention || (HeadW + 2)'(query_heads) >= heads_needed);
   assign row_last = rows_in_chunk == 9'(row_burst);
 
   assign req_valid = cur_valid && (cur_scale ? scale_ok : row_ok);

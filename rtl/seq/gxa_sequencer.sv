@@ -21,6 +21,7 @@ module gxa_sequencer
     output desc_t                 job_desc,
     output logic  [ JobSlotW-1:0] job_slot,
     output logic                  flush,
+    output logic                  job_decided,  // ending status of the running job fixed
     input  logic  [IdleUnits-1:0] unit_idle,
 
     // GATHER
@@ -98,7 +99,6 @@ module gxa_sequencer
   logic [1:0] write_error_resp_q;
 
   // END OF JOB
-  logic ended_q;  // status fixed by abort, timeout or query error
   status_e end_status_q;
   logic [7:0] end_detail_q;
   job_result_t result_q;
@@ -109,6 +109,7 @@ module gxa_sequencer
   logic live;
   logic [ReadPorts-1:0] timeout_hit;
   logic end_now;
+  logic finish_now;
   status_e end_status;
   logic [7:0] end_detail;
   logic slot_drained;
@@ -125,7 +126,6 @@ module gxa_sequencer
   logic push;
   job_result_t run_result;
   job_result_t aborted_result;
-  job_result_t post_result;
   logic [StreamW-1:0] tokens_minus_one;
 
   // DISPATCH
@@ -152,6 +152,11 @@ module gxa_sequencer
   end
 
   assign end_now = live && (abort_mask[slot_q] || (|timeout_hit) || query_error);
+  assign finish_now = (state_q == StateFinish) && writes_done_q && all_idle && (fifo_count == '0);
+
+  // An abort in this cycle misses, so an abort that did hit has already
+  // reached abort_mask and turned a normal end into end_now.
+  assign job_decided = end_now || finish_now;
 
   // ABORTED beats TIMEOUT beats QUERY_READ_ERROR in the same cycle
   always_comb begin
@@ -257,20 +262,9 @@ module gxa_sequencer
     aborted_result.status = StatusAborted;
   end
 
-  // An abort that reaches the mask in the posting cycle was a hit for the
-  // completion queue, so the record must say ABORTED even though the job ran
-  // to its end.
-  always_comb begin
-    post_result = result_q;
-    if (!ended_q && abort_mask[slot_q]) begin
-      post_result.status = StatusAborted;
-      post_result.detail = '0;
-    end
-  end
-
   assign job_result.valid  = (state_q == StatePost);
   assign job_result.slot   = slot_q;
-  assign job_result.result = post_result;
+  assign job_result.result = result_q;
 
   assign tokens_minus_one  = stream_tokens - StreamW'(1);
 
@@ -300,7 +294,6 @@ module gxa_sequencer
       writes_done_q <= 1'b0;
       write_error_q <= 1'b0;
       write_error_resp_q <= '0;
-      ended_q <= 1'b0;
       end_status_q <= StatusOk;
       end_detail_q <= '0;
       result_q <= '0;
@@ -324,7 +317,6 @@ module gxa_sequencer
             ? GroupW'((job.desc.query_count - 8'd1) >> QueryLaneW) : '0;
         input_nonfinite_q <= 1'b0;
         result_nonfinite_q <= 1'b0;
-        ended_q <= 1'b0;
         writes_done_q <= 1'b0;
         write_error_q <= 1'b0;
         write_error_resp_q <= '0;
@@ -387,7 +379,7 @@ module gxa_sequencer
         end
 
         StateFinish: begin
-          if (writes_done_q && all_idle && (fifo_count == '0)) begin
+          if (finish_now) begin
             result_q <= run_result;
             state_q  <= StatePost;
           end
@@ -413,7 +405,6 @@ module gxa_sequencer
       // end of job, overriding the step above
       if (end_now) begin
         flush_q <= 1'b1;
-        ended_q <= 1'b1;
         drop_q <= JobSlots'(1) << slot_q;
         end_status_q <= end_status;
         end_detail_q <= end_detail;

@@ -1,5 +1,4 @@
 -f rtl/gxa.f
-rtl/gxa_top.sv
 -f rtl/assert.f
 dv/mem/gxa_axi_mem_pkg.sv
 dv/mem/gxa_axi_mem.sv

@@ -35,6 +35,7 @@ module tb_completion;
   logic [JobSlots-1:0] room;
   logic                job_start;
   logic [JobSlotW-1:0] job_slot;
+  logic                job_decided;
   logic [        31:0] cur_seq;
   logic                busy;
   logic                cpl_full;
@@ -93,6 +94,7 @@ module tb_completion;
       .room           (room),
       .job_start      (job_start),
       .job_slot       (job_slot),
+      .job_decided    (job_decided),
       .cur_seq        (cur_seq),
       .enable_set     (enable_set),
       .busy           (busy),
@@ -121,6 +123,7 @@ module tb_completion;
     logic [31:0] seq;
     bit          decided;
     bit          started;
+    bit          closed;   // running job's status decided, result not yet posted
     bit          aborted;
     job_result_t result;
   } entry_t;
@@ -181,8 +184,10 @@ module tb_completion;
   always @(posedge clk) begin
     if (rst_n) begin
       logic [JobSlots-1:0] posting;
+      logic [JobSlots-1:0] closing;
       bit hit;
       posting = '0;
+      closing = '0;
 
       // status bits against the model before this edge
       checks++;
@@ -211,13 +216,15 @@ module tb_completion;
 
       if (reject_if.valid) posting[reject_if.slot] = 1'b1;
       if (job_if.valid) posting[job_if.slot] = 1'b1;
+      if (job_decided) closing[job_slot] = 1'b1;
 
-      // abort: live means allocated and not decided, a result in this cycle wins
+      // abort: live means allocated and status not decided, and a result or a
+      // decided pulse in this cycle wins
       if (abort_valid) begin
         hit = 0;
         foreach (queue[i]) begin
-          if (queue[i].seq == abort_seq && !queue[i].decided &&
-              !posting[queue[i].seq[JobSlotW-1:0]]) begin
+          if (queue[i].seq == abort_seq && !queue[i].decided && !queue[i].closed &&
+              !posting[queue[i].seq[JobSlotW-1:0]] && !closing[queue[i].seq[JobSlotW-1:0]]) begin
             hit = 1;
             queue[i].aborted = 1;
           end
@@ -227,6 +234,17 @@ module tb_completion;
         expect_hit = hit;
         if (hit) hits++;
         else misses++;
+      end
+
+      // decided pulse of the running job
+      if (job_decided) begin
+        checks++;
+        if (!running) fail("decided pulse without a running job");
+        foreach (queue[i]) begin
+          if (queue[i].started && !queue[i].decided && queue[i].seq[JobSlotW-1:0] == job_slot) begin
+            queue[i].closed = 1;
+          end
+        end
       end
 
       // results
@@ -250,6 +268,7 @@ module tb_completion;
         e.seq = next_seq;
         e.decided = 0;
         e.started = 0;
+        e.closed = 0;
         e.aborted = (abort_valid && abort_seq == next_seq);
         e.result = '0;
         queue.push_back(e);
@@ -373,6 +392,8 @@ module tb_completion;
   job_result_t                dir_job_result;
   logic                       dir_abort_valid = 1'b0;
   logic        [        31:0] dir_abort_seq;
+  logic                       rnd_decided = 1'b0;
+  logic                       dir_decided = 1'b0;
 
   always_comb begin
     reject_if.valid  = dir_reject_valid || rnd_reject_valid;
@@ -383,6 +404,7 @@ module tb_completion;
     job_if.result    = dir_job_valid ? dir_job_result : rnd_job_result;
     abort_valid      = dir_abort_valid || rnd_abort_valid;
     abort_seq        = dir_abort_valid ? dir_abort_seq : rnd_abort_seq;
+    job_decided      = dir_decided || rnd_decided;
   end
 
   // ---------------------------------------------------------------------------
@@ -432,6 +454,7 @@ module tb_completion;
       job_start = 1'b0;
       rnd_reject_valid = 1'b0;
       rnd_job_valid = 1'b0;
+      rnd_decided = 1'b0;
       if (rst_n) begin
         // start
         if (allow_start && !running) begin
@@ -457,10 +480,19 @@ module tb_completion;
               break;
             end
           end
+          // the running job's status is decided some cycles before its result
+          foreach (queue[i]) begin
+            if (!queue[i].decided && queue[i].started && !queue[i].closed && $urandom_range(
+                    0, 5
+                ) == 0) begin
+              rnd_decided = 1'b1;
+              break;
+            end
+          end
           // result of the running job
           foreach (queue[i]) begin
-            if (!queue[i].decided && queue[i].started && $urandom_range(
-                    0, 7
+            if (!queue[i].decided && queue[i].started && queue[i].closed && $urandom_range(
+                    0, 3
                 ) == 0 &&
                     !(rnd_reject_valid && rnd_reject_slot == queue[i].seq[JobSlotW-1:0])) begin
               rnd_job_valid  = 1'b1;
@@ -548,6 +580,11 @@ module tb_completion;
     for (int i = 0; i < queue.size(); i++) begin
       if (!queue[i].decided && queue[i].started) begin
         @(negedge clk);
+        if (!queue[i].closed) begin
+          dir_decided = 1'b1;
+          @(negedge clk);
+          dir_decided = 1'b0;
+        end
         dir_job_valid  = 1'b1;
         dir_job_slot   = queue[i].seq[JobSlotW-1:0];
         dir_job_result = make_result(queue[i].seq, 0);
@@ -597,6 +634,7 @@ module tb_completion;
     for (int n = 0; n < 20; n++) begin
       logic [31:0] target;
       bit found;
+      bit closed;
       allow_results = 0;
       allow_random_abort = 0;
       // let a result posted by the random process in this cycle land first
@@ -607,10 +645,36 @@ module tb_completion;
         if (queue[i].started && !queue[i].decided) begin
           target = queue[i].seq;
           found  = 1;
+          closed = queue[i].closed;
           break;
         end
       end
-      if (found) begin
+      if (found && (closed || n % 2 == 1)) begin
+        // ended normally: the status is decided first, and a later abort
+        // misses and leaves the record's status as posted
+        if (!closed) begin
+          @(negedge clk);
+          dir_decided = 1'b1;
+          @(negedge clk);
+          dir_decided = 1'b0;
+        end
+        @(negedge clk);
+        dir_abort_valid = 1'b1;
+        dir_abort_seq   = target;
+        @(negedge clk);
+        dir_abort_valid = 1'b0;
+        @(posedge clk);
+        checks++;
+        if (abort_hit !== 1'b0) fail("abort after the status was decided hit");
+        if (abort_mask[target[JobSlotW-1:0]]) fail("abort_mask set for a decided job");
+        @(negedge clk);
+        dir_job_valid = 1'b1;
+        dir_job_slot = target[JobSlotW-1:0];
+        dir_job_result = make_result(target, 0);
+        dir_job_result.status = StatusNoContext;
+        @(negedge clk);
+        dir_job_valid = 1'b0;
+      end else if (found) begin
         // abort of the running job: hit
         @(negedge clk);
         dir_abort_valid = 1'b1;
@@ -621,7 +685,27 @@ module tb_completion;
         checks++;
         if (abort_hit !== 1'b1) fail("abort of the running job missed");
         if (!abort_mask[target[JobSlotW-1:0]]) fail("abort_mask not set for the running job");
-        // a second abort racing the result: miss
+        // a second abort in the cycle the status is decided: miss
+        @(negedge clk);
+        dir_abort_valid = 1'b1;
+        dir_abort_seq   = target;
+        dir_decided     = 1'b1;
+        @(negedge clk);
+        dir_abort_valid = 1'b0;
+        dir_decided     = 1'b0;
+        @(posedge clk);
+        checks++;
+        if (abort_hit !== 1'b0) fail("abort in the decided cycle hit");
+        // decided, result not yet posted: miss
+        @(negedge clk);
+        dir_abort_valid = 1'b1;
+        dir_abort_seq   = target;
+        @(negedge clk);
+        dir_abort_valid = 1'b0;
+        @(posedge clk);
+        checks++;
+        if (abort_hit !== 1'b0) fail("abort of a decided job before its result hit");
+        // a further abort racing the result: miss
         @(negedge clk);
         dir_abort_valid = 1'b1;
         dir_abort_seq = target;

@@ -113,6 +113,7 @@ module tb_gather;
   // streams: 0 list, 1 queries port 0, 2 queries port 1, 3 key side, 4 value side
   burst_t expected[5][$];
   int unsigned stream_bursts[5];
+  int query_left[MaxHeads];  // query bursts of each head not yet issued
 
   // JOB UNDER TEST
   logic [31:0] list_index[MaxNeighbors];
@@ -181,6 +182,7 @@ module tb_gather;
     int row_beat_count;
     bit packed_rows;
     for (int s = 0; s < 5; s++) expected[s].delete();
+    for (int h = 0; h < MaxHeads; h++) query_left[h] = 0;
 
     // neighbor list
     push_beats(0, d.nbr_base, ceil_div(d.nbr_count, 8), ClientNbr, 24'd0, 24'h000003, -1, -1, 0, 0);
@@ -229,6 +231,7 @@ module tb_gather;
             b.head = h;
             b.rows = n;
             expected[1+g%2].push_back(b);
+            query_left[h]++;
             addr += 64 * n;
             done += n;
           end
@@ -395,6 +398,7 @@ module tb_gather;
         errors++;
       end
       query_seen = 1;
+      query_left[b.head]--;
       if (group_state[group] != QLoading) begin
         $error("query burst for group %0d, which is not reserved", group);
         errors++;
@@ -428,6 +432,14 @@ module tb_gather;
         end
       end else begin
         int buffer = b.tile % 2;
+        // Tile t lands only once tile t-2 has been scored, which needs the
+        // queries of its head, and beats return in issue order.
+        if (job_desc.mode == ModeAttention && b.tile >= 2 &&
+            query_left[(b.tile - 2) / exp_tiles] != 0) begin
+          $error("side %0d: row burst of tile %0d before the queries of head %0d", side, b.tile,
+                 (b.tile - 2) / exp_tiles);
+          errors++;
+        end
         if (fill_count[side] <= b.tile) begin
           $error("side %0d: row burst of tile %0d before its fill", side, b.tile);
           errors++;
@@ -807,6 +819,19 @@ module tb_gather;
     run_job(d, "all masked");
     d.mode = ModePoolMean;
     run_job(d, "all masked pooled");
+
+    // one tile a head: rows of head h wait for the queries of head h-2
+    d = base_desc(32, KvFp8E4m3, 2, 8, 1);
+    d.head_count = 8'(MaxHeads);
+    d.query_count = 8'd3;
+    d.bias_en = 1'b1;
+    fill_list(d, 0);
+    run_job(d, "one tile a head");
+    d = base_desc(64, KvBf16, 40, 5, 1);
+    d.head_count = 8'(MaxHeads);
+    d.query_count = 8'(MaxQueries);
+    fill_list(d, 0);
+    run_job(d, "several tiles a head");
 
     // large chunk index, 64-bit row addresses
     d = base_desc(128, KvBf16, 4, 3, 1);

@@ -18,7 +18,8 @@ module tb_sequencer;
     EndTimeoutThenAbort,
     EndAbortBeforeStream,
     EndAbortAtFinish,
-    EndAbortAtPost
+    EndAbortAtPost,
+    EndTimeoutAfterDecided
   } end_kind_e;
 
   typedef struct {
@@ -50,6 +51,7 @@ module tb_sequencer;
   desc_t job_desc;
   logic [JobSlotW-1:0] job_slot;
   logic flush;
+  logic job_decided;
   logic [IdleUnits-1:0] unit_idle;
   logic stream_valid;
   logic [StreamW-1:0] stream_tokens;
@@ -84,6 +86,7 @@ module tb_sequencer;
       .job_desc          (job_desc),
       .job_slot          (job_slot),
       .flush             (flush),
+      .job_decided       (job_decided),
       .unit_idle         (unit_idle),
       .stream_valid      (stream_valid),
       .stream_tokens     (stream_tokens),
@@ -195,6 +198,27 @@ module tb_sequencer;
     end
   end
 
+  // DECIDED PULSE
+  // One pulse a started job, before its result, and for an ended job in the
+  // cycle before flush.
+  int unsigned decided_count;
+  int unsigned decided_cycle;
+
+  always @(posedge clk) begin
+    if (rst_n && job_decided) begin
+      decided_count <= decided_count + 1;
+      decided_cycle <= cycle;
+    end
+    if (rst_n && job_decided && job_result.valid) begin
+      $error("decided while a result is offered");
+      errors <= errors + 1;
+    end
+    if (rst_n && flush && !(decided_count != 0 && decided_cycle + 1 == cycle)) begin
+      $error("flush without a decided pulse in the cycle before");
+      errors <= errors + 1;
+    end
+  end
+
   // JOB STEPS
   int unsigned next_seq;
   int unsigned jobs_run;
@@ -231,9 +255,17 @@ module tb_sequencer;
         abort_mask[slot] <= 1'b1;
       end
       EndAbortAtPost: begin
-        // the mask rises in the cycle the result is offered
+        // the mask rises in the cycle the result is offered, after the status
+        // was decided, so the job keeps it
         wait (job_result.valid === 1'b1);
         abort_mask[slot] = 1'b1;
+      end
+      EndTimeoutAfterDecided: begin
+        // timeout and abort mask in the cycle after a normal end was decided
+        wait (job_decided === 1'b1);
+        @(posedge clk);
+        abort_mask[slot] <= 1'b1;
+        pulse_timeout(0, ClientKey, slot);
       end
       EndAbortAtFinish: begin
         wait (accepted != 0 && expected.size() == 0);
@@ -359,7 +391,7 @@ module tb_sequencer;
 
     want_detail = '0;
     case (c.end_kind)
-      EndNone: begin
+      EndNone, EndAbortAtPost, EndTimeoutAfterDecided: begin
         want_status = run_status(c.flags);
         if (c.flags[5]) want_detail = 8'(RespDecerr);
       end
@@ -383,6 +415,7 @@ module tb_sequencer;
     accepted = 0;
     flushed = 1'b0;
     started = 1'b0;
+    decided_count = 0;
     ticket_stall = c.stall;
     room[slot] <= !c.room_late && (c.end_kind != EndAbortNoRoom);
     if (c.end_kind == EndAbortQueued) abort_mask[slot] <= 1'b1;
@@ -418,8 +451,12 @@ module tb_sequencer;
         end
         do @(posedge clk); while (!(job_result.valid && job_result.ready));
         seen = job_result.result;
+        if (ran && (decided_count != 1 || decided_cycle >= cycle)) begin
+          fail($sformatf("job %0d: %0d decided pulses before the result", next_seq, decided_count));
+        end
+        if (!ran && decided_count != 0) fail("decided pulse for a job aborted in the queue");
         if (ran && !(c.end_kind inside {EndNone, EndAbortAtPost})
-            && drop_slot !== (JobSlots'(1) << slot)) begin
+            && c.end_kind != EndTimeoutAfterDecided && drop_slot !== (JobSlots'(1) << slot)) begin
           fail("slot not dropped until the result");
         end
         if (job_result.slot != slot) fail("result slot wrong");
@@ -449,10 +486,13 @@ module tb_sequencer;
       if (seen.no_context_mask != (c.flags[0] ? 16'd5 : 16'd0)) fail("no-context mask wrong");
     end
     if (!ran && (started || accepted != 0)) fail("job aborted in the queue was started");
-    if (ran && !(c.end_kind inside {EndNone, EndAbortAtPost}) && !flushed) begin
+    if (ran && !(c.end_kind inside {EndNone, EndAbortAtPost, EndTimeoutAfterDecided})
+        && !flushed) begin
       fail("ended job without flush");
     end
-    if (c.end_kind == EndAbortAtPost && flushed) fail("finished job flushed");
+    if (c.end_kind inside {EndAbortAtPost, EndTimeoutAfterDecided} && flushed) begin
+      fail("finished job flushed");
+    end
     if (c.measure_rate) begin
       if (last_ticket_cycle - first_ticket_cycle + 1 != accepted) begin
         fail($sformatf(
@@ -498,6 +538,8 @@ module tb_sequencer;
     jobs_run = 0;
     next_seq = 0;
     cycle = 0;
+    decided_count = 0;
+    decided_cycle = 0;
     ticket_stall = 0;
     flushed = 1'b0;
     started = 1'b0;
@@ -584,6 +626,10 @@ module tb_sequencer;
     run_job(c);
     c.end_kind = EndAbortAtPost;
     run_job(c);
+    c.end_kind = EndTimeoutAfterDecided;
+    c.flags = 6'b000010;
+    run_job(c);
+    c.flags = '0;
     c.end_kind = EndAbortQueued;
     run_job(c);
     c.end_kind = EndAbortNoRoom;

@@ -1,0 +1,7 @@
+-f rtl/gxa.f
+-f rtl/assert.f
+dv/mem/gxa_axi_mem_pkg.sv
+dv/mem/gxa_axi_mem.sv
+dv/model/gxa_ref_pkg.sv
+dv/model/gxa_ref.c
+dv/unit/top_smoke/tb_top_smoke.sv
