@@ -21,7 +21,8 @@ UNIT_TOPS := gxa_fifo gxa_skid \
   gxa_fp32_add gxa_fp32_mul gxa_value_lane gxa_value_acc gxa_recip gxa_normalizer \
   gxa_req_arb gxa_beat_demux gxa_sequencer \
   gxa_dequant_unit gxa_dequant gxa_scale_buf gxa_tile_buf gxa_tile_half \
-  gxa_read_port
+  gxa_read_port \
+  gxa_top
 
 # self-checking tests, each a folder dv/unit/NAME or dv/top/NAME with files.f
 # and a testbench module tb_NAME
@@ -34,10 +35,15 @@ UNIT_TESTS := fifo \
   sequencer beat_demux \
   dequant tile_buf \
   score_flags softmax_pool score_tile \
-  value_acc_reduced normalizer_reduced
-TOP_TESTS :=
+  value_acc_reduced normalizer_reduced \
+  top_smoke
+TOP_TESTS := top_single top_shapes top_back_to_back top_malformed top_masking top_corners \
+  top_random top_reset top_util top_tiling
 # failing tests kept in the suite, each listed in the README's known issues
-KNOWN_FAIL :=
+KNOWN_FAIL := top_corners top_random
+
+# the random tests start from a random state of the whole design
+$(BUILD)/test/top_random.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_top
 
 # the reference model's cross-check against an independent NumPy implementation
 MODEL_TESTS := crosscheck
@@ -48,7 +54,8 @@ ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 all: lint elab test
 
 # LINT
-lint: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(UNIT_TOPS)))
+lint:
+	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(UNIT_TOPS)))
 
 $(BUILD)/lint/%.ok: FORCE
 	@mkdir -p $(dir $@)
@@ -59,7 +66,8 @@ $(BUILD)/lint/%.ok: FORCE
 	@touch $@
 
 # ELABORATION
-elab: $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(UNIT_TOPS)))
+elab:
+	@$(MAKE) -j$(JOBS) --no-print-directory $(addprefix $(BUILD)/elab/,$(addsuffix .ok,$(UNIT_TOPS)))
 
 $(BUILD)/elab/%.ok: FORCE
 	@mkdir -p $(dir $@)

@@ -16,3 +16,5 @@ rtl/assert/gxa_tile_buf_chk.sv
 rtl/assert/gxa_read_port_chk.sv
 rtl/assert/gxa_score_array_chk.sv
 rtl/assert/gxa_softmax_chk.sv
+rtl/assert/gxa_completion_order_chk.sv
+rtl/assert/gxa_ring_ctrl_chk.sv
