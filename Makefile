@@ -36,7 +36,7 @@ UNIT_TESTS := fifo \
   dequant tile_buf \
   score_flags softmax_pool score_tile \
   value_acc_reduced normalizer_reduced \
-  top_smoke
+  top_smoke read_port
 TOP_TESTS := top_single top_shapes top_back_to_back top_malformed top_masking top_corners \
   top_random top_reset top_util top_tiling
 # failing tests kept in the suite, each listed in the README's known issues
@@ -113,6 +113,13 @@ $(BUILD)/test/crosscheck.status: $(BUILD)/crosscheck/gxa_ref_cli
 
 crosscheck: $(BUILD)/test/crosscheck.status
 	@cat $(BUILD)/test/crosscheck.log | tail -n 1; grep -q PASS $<
+
+# FORMAL: every proof must finish with a pass; an undecided run fails
+formal:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/completion && $(FORMAL) -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/completion completion.sby
+	$(FORMAL) -f -d $(BUILD)/formal/read_port/bmc dv/formal/read_port/read_port.sby bmc
+	$(FORMAL) -f -d $(BUILD)/formal/read_port/progress dv/formal/read_port/read_port.sby progress
 
 # PROTOCOL MODEL, outside CI
 model:

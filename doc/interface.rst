@@ -289,7 +289,8 @@ Timeout
 -------
 
 Each read port times its oldest outstanding burst, counting cycles from its
-issue, and also while the port waits for a free ID. When the count reaches
+issue. With no burst outstanding, it times a burst that waits to be issued
+(no free ID, or ARREADY held low) from the cycle it started waiting. When the count reaches
 TIMEOUT, the burst's job ends. A timed-out descriptor read ends its own job as
 DESC_READ_ERROR with detail 4. Any other timeout ends the running job as
 TIMEOUT with the port number as detail. The engine then drains every

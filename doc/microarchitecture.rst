@@ -142,9 +142,11 @@ were settled while writing it:
   delivering any beat, and its owner learns of it from ``timeout_valid`` and
   ``timeout_tag``.
 - The timer measures the head burst's age from when the port took its request.
-  With the ring empty and no free ID, it measures how long the waiting request
-  has waited. That request is reported once and waits until it gets an ID or
-  its slot is dropped.
+  With the ring empty, a request that is offered and not taken (no free ID, or
+  the AR channel stalled) is timed from the cycle it was first offered. That
+  request is reported once and waits until it is taken or its slot is dropped.
+- Ages saturate instead of wrapping, so a burst left open while the timer was
+  off times out as soon as the timer is turned on.
 - A beat that lands on the head burst in the cycle its timeout would fire
   wins, and the timeout is taken later if the burst is still open.
 - A request of a dropped slot is taken and never issued. A burst of a dropped

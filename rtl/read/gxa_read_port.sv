@@ -169,61 +169,103 @@ module gxa_read_port
   // ---------------------------------------------------------------------------
   // TIMER
   // ---------------------------------------------------------------------------
-  // The age check is two cycles behind the head, so a firing is taken only if
-  // the head it measured is still the head and its burst is still open. A beat
-  // landing on the head burst in the firing cycle wins over the timeout.
+  // Only the head burst is timed, from the cycle its request was taken. With
+  // the ring empty, a request that is offered and not taken (no free ID, or AR
+  // stalled) is timed from the cycle it was first offered, so a port whose IDs
+  // are all held still ends jobs. With TIMEOUT = T > 0:
+  //   burst taken in cycle c0, head from cycle h:
+  //     head_timeout in cycle max(c0 + T + 1, h + 2)
+  //   request first offered in cycle o0, ring empty from cycle w:
+  //     wait_timeout in cycle max(o0 + T + 1, w + 3)
+  // timeout_valid follows one cycle later. A beat landing on the head burst in
+  // its firing cycle wins, and the timeout is taken in the next cycle if the
+  // burst is still open.
+  //
+  // Ages are now - stamp modulo 2^32. Each stamp also counts how many multiples
+  // of 2^31 the counter has passed since, and an age of 2^32 or more reads as
+  // 2^32 - 1 instead of wrapping. A burst left open over a long stretch with the
+  // timer off therefore fires as soon as the timer is turned on.
+  logic crossing;
+  logic [1:0] slot_cross[Slots];
+  logic offered_q;
+  logic [31:0] offer_stamp;
+  logic [1:0] offer_cross;
   logic waiting;
   logic waiting_q;
-  logic wait_epoch;
   logic wait_reported;
-  logic [31:0] wait_stamp;
   logic head_open;
   logic sel_valid_q;
   logic sel_wait_q;
-  logic sel_epoch_q;
   logic [SlotW-1:0] sel_head_q;
   logic [31:0] sel_stamp_q;
+  logic [1:0] sel_cross_q;
+  logic [31:0] sel_age;
   logic over_q;
   logic over_wait_q;
-  logic over_epoch_q;
   logic [SlotW-1:0] over_head_q;
   logic head_timeout;
   logic wait_timeout;
   logic head_dropped;
 
-  assign waiting = running && (used == '0) && request.valid && !req_dropped && !id_found;
+  assign crossing = (now[30:0] == '1);
+  assign waiting = running && (used == '0) && request.valid && !request.ready;
   assign head_open = (used != '0) && !slot_complete[head];
   assign head_dropped = slot_dropped[head] || drop_slot[slot_tag[head].slot];
 
+  function automatic logic [1:0] cross_step(logic [1:0] count, logic step);
+    return (step && count != 2'd3) ? count + 2'd1 : count;
+  endfunction
+
+  // stamp of the request on offer
+  always_ff @(posedge clk) begin
+    if (!rst_n) offered_q <= 1'b0;
+    else offered_q <= request.valid && !request.ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (request.valid && !offered_q) begin
+      offer_stamp <= now;
+      offer_cross <= {1'b0, crossing};
+    end else begin
+      offer_cross <= cross_step(offer_cross, crossing);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned s = 0; s < Slots; s++) slot_cross[s] <= cross_step(slot_cross[s], crossing);
+    if (issue) slot_cross[tail] <= {1'b0, crossing};
+  end
+
+  // select, then compare
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sel_valid_q <= 1'b0;
       over_q <= 1'b0;
       waiting_q <= 1'b0;
-      wait_epoch <= 1'b0;
     end else begin
       waiting_q <= waiting;
-      if (waiting && !waiting_q) wait_epoch <= !wait_epoch;
       sel_valid_q <= head_open || (waiting && waiting_q);
-      over_q <= sel_valid_q && (timeout_cycles != '0) && (now - sel_stamp_q >= timeout_cycles);
+      over_q <= sel_valid_q && (timeout_cycles != '0) && (sel_age >= timeout_cycles);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (waiting && !waiting_q) wait_stamp <= now;
-    sel_wait_q   <= !head_open;
-    sel_epoch_q  <= wait_epoch;
-    sel_head_q   <= head;
-    sel_stamp_q  <= head_open ? slot_stamp[head] : wait_stamp;
-    over_wait_q  <= sel_wait_q;
-    over_epoch_q <= sel_epoch_q;
-    over_head_q  <= sel_head_q;
+    sel_wait_q  <= !head_open;
+    sel_head_q  <= head;
+    sel_stamp_q <= head_open ? slot_stamp[head] : offer_stamp;
+    sel_cross_q <= cross_step(head_open ? slot_cross[head] : offer_cross, crossing);
+    over_wait_q <= sel_wait_q;
+    over_head_q <= sel_head_q;
+  end
+
+  always_comb begin
+    sel_age = now - sel_stamp_q;
+    if (sel_cross_q == 2'd3 || (sel_cross_q == 2'd2 && !sel_age[31])) sel_age = '1;
   end
 
   assign head_timeout = over_q && !over_wait_q && head_open && (head == over_head_q) &&
       !(land_busy && (land_slot == head));
-  assign wait_timeout = over_q && over_wait_q && waiting && waiting_q &&
-      (wait_epoch == over_epoch_q) && !wait_reported;
+  assign wait_timeout = over_q && over_wait_q && waiting && waiting_q && !wait_reported;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,11 +1,15 @@
 // Formal harness of the read port reorder buffer at 4 IDs and 4 slots.
 module gxa_read_port_fv
   import gxa_pkg::*;
-(
+#(
+    parameter int unsigned Ids = 4,
+    parameter int unsigned Slots = 4,
+    parameter bit CheckOrder = 1'b1,  // 0 keeps the progress bound alone
+    localparam int unsigned IdW = (Ids > 1) ? $clog2(Ids) : 1
+) (
     input logic clk,
 
     // free inputs of the solver
-    input logic                rst_n_in,
     input logic                req_valid_in,
     input logic [         1:0] req_len_in,
     input logic [JobSlotW-1:0] req_slot_in,
@@ -17,19 +21,15 @@ module gxa_read_port_fv
     input logic                ruser_in
 );
 
-  localparam int unsigned Ids = 4;
-  localparam int unsigned Slots = 4;
   localparam int unsigned SeqW = 4;
   localparam int unsigned StallBound = 4;  // cycles a ready head may wait for its first beat
 
   logic rst_n;
   logic started;
-  logic [2:0] reset_cycles;
 
-  // reset for the first cycles, then free of resets
-  initial reset_cycles = '0;
-  always_ff @(posedge clk) if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 1'b1;
-  assign rst_n   = (reset_cycles == 3'd4);
+  // one reset cycle, then free of resets
+  initial rst_n = 1'b0;
+  always_ff @(posedge clk) rst_n <= 1'b1;
   assign started = rst_n;
 
   // ---------------------------------------------------------------------------
@@ -129,9 +129,9 @@ module gxa_read_port_fv
   logic [SeqW-1:0] id_seq[Ids];
   logic [1:0] id_len[Ids];
   logic [1:0] id_beat[Ids];
-  logic [1:0] rid_index;
+  logic [IdW-1:0] rid_index;
 
-  assign rid_index = rid_in[1:0];
+  assign rid_index = rid_in[IdW-1:0];
   assign rvalid = rst_n && rvalid_in && (rid_in < AxiIdW'(Ids)) && owed[rid_index];
   assign rid = rid_in;
   assign rdata = AxiDataW'({id_seq[rid_index], id_beat[rid_index]});
@@ -146,10 +146,10 @@ module gxa_read_port_fv
         if (rlast) owed[rid_index] <= 1'b0;
       end
       if (arvalid && arready_in) begin
-        owed[arid[1:0]] <= 1'b1;
-        id_seq[arid[1:0]] <= araddr[8+:SeqW];
-        id_len[arid[1:0]] <= arlen[1:0];
-        id_beat[arid[1:0]] <= '0;
+        owed[arid[IdW-1:0]] <= 1'b1;
+        id_seq[arid[IdW-1:0]] <= araddr[8+:SeqW];
+        id_len[arid[IdW-1:0]] <= arlen[1:0];
+        id_beat[arid[IdW-1:0]] <= '0;
       end
     end
   end
@@ -189,7 +189,7 @@ module gxa_read_port_fv
   // PROPERTIES
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
-    if (started) begin
+    if (started && CheckOrder) begin
       if (beats.valid) begin
         // issue order and beat order
         assert (beat.tag.info[SeqW-1:0] == expect_seq);
@@ -200,12 +200,12 @@ module gxa_read_port_fv
         assert (outstanding != '0);
       end
       // no ID reused while its burst is owed
-      if (arvalid && arready_in) assert (!owed[arid[1:0]]);
-      // a finished head reaches the output within the bound
-      assert (stall < StallBound);
+      if (arvalid && arready_in) assert (!owed[arid[IdW-1:0]]);
       // ring slots plus beats retired into the output queue and the RAM read
       assert (32'(outstanding) <= Slots + 5);
     end
+    // a finished head reaches the output within the bound
+    if (started) assert (stall < StallBound);
   end
 
 endmodule

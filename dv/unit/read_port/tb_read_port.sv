@@ -119,6 +119,12 @@ module tb_read_port;
   logic [1:0] beat_resp[MaxSeq][4];
   logic beat_poison[MaxSeq][4];
   longint unsigned done_at[MaxSeq];
+  longint unsigned taken_at[MaxSeq];
+  longint unsigned offered_at;  // first cycle the current request was offered
+  bit offer_pending;
+  longint unsigned last_head_timeout_at;
+  bit exact_timing;  // every burst of the phase is alone in the port
+  bit time_moved;  // the port's cycle counter was moved in this phase
   bit answered[MaxSeq];
   int unsigned next_seq;
   int unsigned requested;
@@ -139,9 +145,18 @@ module tb_read_port;
     return {16{word}};
   endfunction
 
+  function automatic int unsigned beats_sent(int unsigned seq);
+    foreach (open_bursts[i]) if (open_bursts[i].seq == seq) return open_bursts[i].sent;
+    return 4;
+  endfunction
+
   function automatic bit id_open(logic [AxiIdW-1:0] id);
     foreach (open_bursts[i]) if (open_bursts[i].id == id) return 1'b1;
     return 1'b0;
+  endfunction
+
+  function automatic longint unsigned max_cycle(longint unsigned a, longint unsigned b);
+    return (a > b) ? a : b;
   endfunction
 
   task automatic fail(string text);
@@ -152,10 +167,16 @@ module tb_read_port;
   // ---------------------------------------------------------------------------
   // REQUESTER
   // ---------------------------------------------------------------------------
+  // The handshake is taken from the clock edge, because ready seen at the
+  // falling edge already belongs to the next cycle.
+  bit request_taken;
+
+  always @(posedge clk) request_taken = rst_n && request.valid && request.ready;
+
   always @(negedge clk) begin
     if (!rst_n && !releasing) begin
       request.valid <= 1'b0;
-    end else if (!request.valid || request.ready) begin
+    end else if (!request.valid || request_taken) begin
       if (requested < request_limit && $urandom_range(99) < request_pct) begin
         rd_req_t next;
         int unsigned len;
@@ -286,8 +307,12 @@ module tb_read_port;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
+      if (request.valid && !offer_pending) offered_at = cycle;
+      offer_pending = request.valid && !request.ready;
+
       // requests taken or refused
       if (request.valid && request.ready) begin
+        taken_at[request.req.tag.info] = cycle;
         if (drop_slot[request.req.tag.slot]) begin
           refused++;
         end else begin
@@ -318,11 +343,29 @@ module tb_read_port;
             if (expected[i].delivered != 0) fail($sformatf("timeout of delivered burst %0d", seq));
           end
         end
+        // A burst taken in cycle c0 fires in c0 + T + 2 at the earliest, later
+        // only behind an older head or while its own beats are landing.
         if (!found) begin
-          if (request.valid && request.req.tag.info == seq) wait_timeouts++;
-          else fail($sformatf("timeout names unknown burst %0d", seq));
-        end else if (answered[seq] && done_at[seq] + 2 < cycle) begin
-          fail($sformatf("timeout of burst %0d answered at %0d", seq, done_at[seq]));
+          if (request.valid && request.req.tag.info == seq) begin
+            wait_timeouts++;
+            if (cycle != max_cycle(offered_at + timeout_cycles + 2, last_head_timeout_at + 4))
+              fail($sformatf(
+                   "waiting request %0d offered at %0d timed out at %0d", seq, offered_at, cycle));
+          end else begin
+            fail($sformatf("timeout names unknown burst %0d", seq));
+          end
+        end else begin
+          last_head_timeout_at = cycle;
+          if (answered[seq] && done_at[seq] + 2 < cycle)
+            fail($sformatf("timeout of burst %0d answered at %0d", seq, done_at[seq]));
+          if (!time_moved && cycle < taken_at[seq] + max_cycle(timeout_cycles, 2) + 2)
+            fail($sformatf("burst %0d taken at %0d timed out early", seq, taken_at[seq]));
+          if (exact_timing && beats_sent(
+                  seq
+              ) == 0 && cycle != taken_at[seq] + max_cycle(
+                  timeout_cycles, 2
+              ) + 2)
+            fail($sformatf("burst %0d taken at %0d timed out at %0d", seq, taken_at[seq], cycle));
         end
       end
 
@@ -386,6 +429,8 @@ module tb_read_port;
     force_error = 1'b0;
     drop_slot = '0;
     timeout_cycles = '0;
+    exact_timing = 1'b0;
+    time_moved = 1'b0;
   endtask
 
   // The requester is let go in the last reset cycle, so its request is
@@ -446,12 +491,26 @@ module tb_read_port;
     repeat (count) @(negedge clk);
   endtask
 
+  // Moves the port's cycle counter, standing in for a long stretch of time.
+  // Multiples of 2^31 are still passed one cycle at a time.
+  logic [31:0] forced_now;
+
+  task automatic set_now(logic [31:0] value);
+    forced_now = value;
+    time_moved = 1'b1;
+    force u_dut.now = forced_now;
+    @(negedge clk);
+    release u_dut.now;
+  endtask
+
   // ---------------------------------------------------------------------------
   // PHASES
   // ---------------------------------------------------------------------------
   initial begin
     errors = 0;
     releasing = 1'b0;
+    offer_pending = 1'b0;
+    last_head_timeout_at = 0;
     max_open = 0;
     cycle = 0;
     next_seq = 0;
@@ -529,10 +588,47 @@ module tb_read_port;
       arready_pct = 100;
       consumer_pct = 100;
       fixed_len = 1 + offset % 4;
+      exact_timing = 1'b1;
       requested = 0;
       request_limit = 1;
       settle($sformatf("land at timeout %0d", offset));
     end
+
+    // a burst taken just before the cycle counter wraps
+    defaults();
+    timeout_cycles = 100;
+    never_pct = 100;
+    exact_timing = 1'b1;
+    set_now(32'hffff_ffc0);
+    requested = 0;
+    request_limit = 1;
+    timeouts_seen = 0;
+    `WAIT_UNTIL(timeouts_seen != 0, "timeout across the counter wrap")
+    late_at = cycle + 10;
+    settle("timeout across the wrap");
+
+    // Timer off while a burst stays open for more than 2^32 cycles, then on
+    // with a TIMEOUT above the wrapped age: it must fire at once.
+    defaults();
+    never_pct = 100;
+    timeouts_seen = 0;
+    set_now(32'h0000_0100);
+    requested = 0;
+    request_limit = 1;
+    `WAIT_UNTIL(requested == 1 && !request.valid && u_dut.used != 0, "burst taken")
+    wait_cycles(5);
+    set_now(32'h7fff_fff0);
+    wait_cycles(40);
+    set_now(32'hffff_fff0);
+    wait_cycles(40);
+    set_now(u_dut.slot_stamp[u_dut.head] + 32'h0000_1000);
+    wait_cycles(100);
+    if (timeouts_seen != 0) fail("timeout with the timer off");
+    timeout_cycles = 100_000;
+    wait_cycles(3);
+    if (timeouts_seen != 1) fail("timer turned on after 2^32 cycles did not fire at once");
+    late_at = cycle + 10;
+    settle("timer on after a long stretch");
 
     // drop of job slot 0 while slot 2 holds a live descriptor burst (DR-02)
     defaults();
@@ -575,11 +671,29 @@ module tb_read_port;
     requested = 0;
     request_limit = PortIds + 1;
     wait_timeouts = 0;
+    last_head_timeout_at = 0;
     `WAIT_UNTIL(wait_timeouts != 0, "timeout of a request waiting for an ID")
     drop_slot = 4'b1000;
     `WAIT_UNTIL(slot_busy[3] == 1'b0, "slot 3 drained")
     drop_slot = '0;
     settle("all IDs held");
+
+    // AR channel stalled: the bursts in the AR buffer time out, then the next
+    // request waits with an empty ring and free IDs, and must time out too
+    defaults();
+    timeout_cycles = 200;
+    arready_pct = 0;
+    slot_mask = 4'b0100;
+    requested = 0;
+    request_limit = 3;
+    wait_timeouts = 0;
+    last_head_timeout_at = 0;
+    `WAIT_UNTIL(wait_timeouts != 0, "timeout of a request behind a stalled AR channel")
+    drop_slot = 4'b0100;
+    `WAIT_UNTIL(slot_busy[2] == 1'b0 && !request.valid, "slot 2 drained")
+    drop_slot   = '0;
+    arready_pct = 90;
+    settle("AR channel stalled");
 
     // reset in mid-traffic, request in the first cycle after reset
     defaults();
@@ -588,9 +702,13 @@ module tb_read_port;
     requested = 0;
     request_limit = 150;
     wait_cycles(300);
+    request_pct = 100;
     reset_all(3);
     requested = 0;
     request_limit = 50;
+    @(posedge clk);
+    if (!request.valid) fail("no request in the first cycle after reset");
+    if (arvalid || beats.valid || rready) fail("port active in the first cycle after reset");
     settle("reset in traffic");
 
     if (errors == 0) $display("TEST PASSED");
