@@ -121,6 +121,49 @@ formal:
 	$(FORMAL) -f -d $(BUILD)/formal/read_port/bmc dv/formal/read_port/read_port.sby bmc
 	$(FORMAL) -f -d $(BUILD)/formal/read_port/progress dv/formal/read_port/read_port.sby progress
 
+# RELEASE FLOW, outside CI
+SYNTH_DEFINES := GXA_ASAP7_MACROS
+SYNTH_UNITS := gxa_csr gxa_irq gxa_ring_ctrl gxa_completion gxa_desc_fetch gxa_desc_check \
+  gxa_write_master gxa_read_port gxa_gather gxa_query_buf gxa_dequant gxa_tile_buf \
+  gxa_score_array gxa_softmax gxa_value_acc gxa_normalizer gxa_sequencer gxa_beat_demux
+# blocks laid out at full size (under 40,000 cells) and at the reduced size
+PNR_FULL := gxa_completion gxa_desc_check gxa_desc_fetch gxa_write_master gxa_read_port \
+  gxa_gather gxa_query_buf gxa_dequant gxa_sequencer gxa_normalizer gxa_value_lane
+PNR_REDUCED := gxa_score_array
+
+.PHONY: synth synth-units pnr
+
+synth: synth-gxa_top
+
+synth-units:
+	@$(MAKE) -k --no-print-directory $(addprefix synth-,$(SYNTH_UNITS))
+
+synth-reduced-%:
+	tools/synth.sh $* $(BUILD)/syn-reduced/$* syn/gxa.sdc $(SYNTH_DEFINES),GXA_REDUCED $(RTL_LIST)
+
+synth-%:
+	tools/synth.sh $* $(BUILD)/syn/$* syn/gxa.sdc $(SYNTH_DEFINES) $(RTL_LIST)
+
+pnr:
+	@$(MAKE) -k --no-print-directory $(addprefix pnr-,$(PNR_FULL)) $(addprefix pnr-reduced-,$(PNR_REDUCED))
+
+# Layout goes on after a timing miss in synthesis, because sign-off times the
+# routed block; a synthesis run that fails leaves no netlist.
+pnr-reduced-%:
+	tools/synth.sh $* $(BUILD)/syn-reduced/$* syn/gxa.sdc $(SYNTH_DEFINES),GXA_REDUCED $(RTL_LIST) || \
+	  test -f $(BUILD)/syn-reduced/$*/$*.v
+	tools/pnr.sh $* $(BUILD)/pnr-reduced/$* $(BUILD)/syn-reduced/$*/$*.v
+	tools/eqcheck.sh $* $(BUILD)/eq-reduced/$* $(BUILD)/pnr-reduced/$*/results/asap7/$*/base/6_final.v \
+	  $(BUILD)/syn-reduced/$*/stages $(SYNTH_DEFINES),GXA_REDUCED $(BUILD)/syn-reduced/$*/sources.f
+	tools/gatesim.sh $* $(BUILD)/syn-reduced/$*/$*.v $(BUILD)/gate-reduced/$*
+
+pnr-%:
+	tools/synth.sh $* $(BUILD)/syn/$* syn/gxa.sdc $(SYNTH_DEFINES) $(RTL_LIST) || test -f $(BUILD)/syn/$*/$*.v
+	tools/pnr.sh $* $(BUILD)/pnr/$* $(BUILD)/syn/$*/$*.v
+	tools/eqcheck.sh $* $(BUILD)/eq/$* $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
+	  $(BUILD)/syn/$*/stages $(SYNTH_DEFINES) $(BUILD)/syn/$*/sources.f
+	tools/gatesim.sh $* $(BUILD)/syn/$*/$*.v $(BUILD)/gate/$*
+
 # PROTOCOL MODEL, outside CI
 model:
 	$(MAKE) -C dv/model

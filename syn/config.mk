@@ -1,0 +1,39 @@
+export PLATFORM = asap7
+export DESIGN_NAME ?= gxa_top
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+
+# The flow takes the synthesized netlist as it is and reads no RTL.
+export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
+export SDC_FILE = $(dir $(DESIGN_CONFIG))gxa.sdc
+
+# RAM MACROS
+MACRO_NAMES = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN AND PLACEMENT
+# Blocks with RAM macros get a larger core. At 40% the router left several
+# hundred spacing faults at the macro pins, which sit in line with the
+# macros' own M4 supply stripes and leave little room to reach them. The
+# sequencer gets one too, because its 1,770 pins do not fit around a 40% core.
+LOW_UTILIZATION_BLOCKS = gxa_write_master gxa_read_port gxa_query_buf gxa_dequant \
+  gxa_tile_buf gxa_top gxa_sequencer
+ifneq ($(filter $(DESIGN_NAME),$(LOW_UTILIZATION_BLOCKS)),)
+export CORE_UTILIZATION = 25
+else
+export CORE_UTILIZATION = 40
+endif
+export PLACE_DENSITY = 0.60
+export TNS_END_PERCENT = 100
+
+# TIMING REPAIR
+export HOLD_SLACK_MARGIN = 20
+export SETUP_SLACK_MARGIN = 0
