@@ -1,0 +1,75 @@
+# Words: top, output folder, SDC, defines (comma list or "-"), then file lists
+# and sources. LIBERTY, MACRO_LIBERTY, DONT_USE and THREADS come from tools/synth.sh.
+lassign $argv top out_dir sdc defines
+set inputs [lrange $argv 4 end]
+
+proc expand_list {path} {
+  set files {}
+  set handle [open $path]
+  foreach line [split [read $handle] "\n"] {
+    set words [regexp -all -inline {\S+} $line]
+    if {[llength $words] == 0 || [string match "//*" [lindex $words 0]] ||
+        [string match "#*" [lindex $words 0]]} {
+      continue
+    }
+    if {[lindex $words 0] eq "-f"} {
+      lappend files {*}[expand_list [lindex $words 1]]
+    } else {
+      lappend files [lindex $words 0]
+    }
+  }
+  close $handle
+  return $files
+}
+
+set sources {}
+foreach input $inputs {
+  if {[string match "*.f" $input]} {
+    lappend sources {*}[expand_list $input]
+  } else {
+    lappend sources $input
+  }
+}
+
+# LIBRARIES
+# The standard cells come first because the first library sets the time unit
+# (ps); the macro libraries are in ns.
+read_liberty -dont_use $env(DONT_USE) $env(LIBERTY)
+if {[info exists env(MACRO_LIBERTY)] && $env(MACRO_LIBERTY) ne ""} {
+  read_liberty $env(MACRO_LIBERTY)
+}
+
+# DESIGN
+set options {}
+if {$defines ne "-"} {
+  foreach define [split $defines ","] {
+    lappend options -define $define
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$options {*}$sources
+
+# Registers keep the polarity of the RTL so that the equivalence check can
+# pair them, and sync resets get a gate where an X could survive them.
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+set_reset_gates -where_needed
+set_thread_count $env(THREADS)
+
+read_sdc $sdc
+file mkdir $out_dir/stages
+synthesize -effort high -stages $out_dir/stages
+
+# REPORTS
+report_results > $out_dir/results.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
+report_checks -path_count 20 -format end -digits 1 > $out_dir/endpoints.rpt
+report_checks -path_count 10 -slack_max 0 -format full -digits 1 > $out_dir/failing.rpt
+report_checks -path_count 1 -format full -digits 1 > $out_dir/worst.rpt
+write_netlist $out_dir/$top.v
+
+set slack [worst_slack -max]
+set registers [llength [all_registers -cells]]
+set cells [llength [get_cells *]]
+puts "SYNTH $top cells $cells registers $registers worst setup slack [format %.1f $slack] ps"
