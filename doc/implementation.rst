@@ -38,9 +38,9 @@ an answer, fails.
        with every input held at zero
 
 Synthesis reports a second timing figure, with ideal clocks and wire loads by
-fan-out, and lists its endpoints below zero for the designers. It does not
-judge the block, because it came out far below the routed slack (``gxa_gather``: -292.3 ps there, +13.4 ps WC
-setup after routing).
+fan-out, and we list its endpoints below zero. It does not judge the block,
+because it came out far below the routed slack (``gxa_gather``: -292.3 ps
+there, +13.4 ps WC setup after routing).
 
 Synthesis copies the RTL it read next to its netlist, and the equivalence
 check proves the routed netlist against that copy. The proof starts from two
