@@ -15,38 +15,61 @@ module gxa_ram_1r1w #(
 
   localparam int unsigned MacroDepth = 128;
   localparam int unsigned MacroWidth = 64;
+  // A depth below one macro uses the lower rows of a single macro.
   localparam bit UseMacro = (Depth * Width > 4096) && (Width % MacroWidth == 0) &&
-      (Depth % MacroDepth == 0);
+      ((Depth % MacroDepth == 0) || (Depth < MacroDepth));
 
   // A read of the address being written returns the old contents.
 `ifdef GXA_ASAP7_MACROS
   if (UseMacro) begin : g_macro
-    localparam int unsigned Rows = Depth / MacroDepth;
-    localparam int unsigned BankW = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     logic [Rows-1:0][Width-1:0] bank_data;
-    logic [BankW-1:0] rd_bank_q;
+    logic [MacroAddrW-1:0] rd_row_addr;
+    logic [MacroAddrW-1:0] wr_row_addr;
 
-    always_ff @(posedge clk) begin
-      if (rd_en) rd_bank_q <= BankW'(rd_addr >> $clog2(MacroDepth));
-    end
+    assign rd_row_addr = MacroAddrW'(rd_addr);
+    assign wr_row_addr = MacroAddrW'(wr_addr);
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic rd_here;
+      logic wr_here;
+
+      if (Rows > 1) begin : g_select
+        assign rd_here = (rd_addr >> MacroAddrW) == row;
+        assign wr_here = (wr_addr >> MacroAddrW) == row;
+      end else begin : g_single
+        assign rd_here = 1'b1;
+        assign wr_here = 1'b1;
+      end
+
       for (genvar col = 0; col < Width / MacroWidth; col++) begin : g_col
         fakeregfile_128x64 u_macro (
             .rclk     (clk),
             .wclk     (clk),
-            .ren_in   (rd_en && (rd_addr / MacroDepth == row)),
-            .raddr_in (rd_addr[$clog2(MacroDepth)-1:0]),
+            .ren_in   (rd_en && rd_here),
+            .raddr_in (rd_row_addr),
             .rdata_out(bank_data[row][col*MacroWidth+:MacroWidth]),
-            .wen_in   (wr_en && (wr_addr / MacroDepth == row)),
-            .waddr_in (wr_addr[$clog2(MacroDepth)-1:0]),
+            .wen_in   (wr_en && wr_here),
+            .waddr_in (wr_row_addr),
             .wdata_in (wr_data[col*MacroWidth+:MacroWidth]),
             .wmask_in ({MacroWidth{1'b1}})
         );
       end
     end
 
-    assign rd_data = bank_data[rd_bank_q];
+    if (Rows > 1) begin : g_bank_select
+      localparam int unsigned BankW = $clog2(Rows);
+      logic [BankW-1:0] rd_bank_q;
+
+      always_ff @(posedge clk) begin
+        if (rd_en) rd_bank_q <= BankW'(rd_addr >> MacroAddrW);
+      end
+
+      assign rd_data = bank_data[rd_bank_q];
+    end else begin : g_one_bank
+      assign rd_data = bank_data[0];
+    end
   end else begin : g_model
 `else
   if (1) begin : g_model
