@@ -7,7 +7,7 @@ top=$1
 netlist=$2
 out_dir=$3
 cell_dir=${ASAP7_CELL_MODELS:-$FLOW_HOME/platforms/asap7/verilog/stdcell}
-macro_models=rtl/common/gxa_asap7_macros.sv
+macro_models=(dv/gate/fakeram7_64x256.sv dv/gate/fakeram7_256x256.sv dv/gate/fakeregfile_128x64.sv)
 
 rm -rf "$out_dir"
 mkdir -p "$out_dir"
@@ -18,11 +18,13 @@ fi
 
 models=("$cell_dir"/*RVT*.v "$cell_dir/empty.v")
 if grep -qE "^\s*(fakeram|fakeregfile)" "$netlist"; then
-  if [ ! -f "$macro_models" ]; then
-    echo "GATESIM $top FAILED: the netlist holds RAM macros and $macro_models is missing"
-    exit 1
-  fi
-  models+=("$macro_models")
+  for model in "${macro_models[@]}"; do
+    if [ ! -f "$model" ]; then
+      echo "GATESIM $top FAILED: the netlist holds RAM macros and $model is missing"
+      exit 1
+    fi
+  done
+  models+=("${macro_models[@]}")
 fi
 
 set +e
