@@ -1,6 +1,7 @@
 # Goethite-XATTN build and test entry points. Tool commands are in tools/.
 
 include tools/tools.mk
+include tools/sim_build.mk
 
 SEED ?= 1
 JOBS ?= $(shell nproc)
@@ -49,7 +50,7 @@ $(BUILD)/test/top_random.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_top
 MODEL_TESTS := crosscheck
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 
-.PHONY: all lint elab test model formal synth clean tools-check crosscheck
+.PHONY: all lint elab test model formal synth clean tools-check crosscheck mutants coverage
 
 all: lint elab test
 
@@ -163,6 +164,11 @@ pnr-%:
 	tools/eqcheck.sh $* $(BUILD)/eq/$* $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
 	  $(BUILD)/syn/$*/stages $(SYNTH_DEFINES) $(BUILD)/syn/$*/sources.f
 	tools/gatesim.sh $* $(BUILD)/syn/$*/$*.v $(BUILD)/gate/$*
+
+# MUTANTS: every row of the table on a copy of HEAD; fails on an unwaived
+# survivor or an undecided row
+mutants:
+	MUTANT_JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
 
 # PROTOCOL MODEL, outside CI
 model:

@@ -6,7 +6,7 @@ module tb_softmax;
   localparam int unsigned Groups = 2;
   localparam int unsigned WatchdogCycles = 100000;
   localparam real WeightTolerance = 2.0 ** -16;
-  localparam int unsigned Scenarios = 7;
+  localparam int unsigned Scenarios = 8;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -44,7 +44,8 @@ module tb_softmax;
       "-60 then +60",
       "+60 then -60",
       "all-masked tiles",
-      "pooled mean"
+      "pooled mean",
+      "every score far below zero"
   };
 
   // scores and masks of the job being run, [group][lane][stream token]
@@ -175,6 +176,9 @@ module tb_softmax;
       ) / 100.0 : -60.0 + $urandom_range(
           100, 0
       ) / 100.0;
+      // The running max stays negative with a fraction, where its ceiling
+      // rounds toward zero. A wrong k underflows every p of the head.
+      7: return -20.0 - $urandom_range(2000, 0) / 100.0;
       default: return ($urandom_range(12000, 0) / 100.0 - 60.0) * (lane + 1) / 8.0;
     endcase
   endfunction
