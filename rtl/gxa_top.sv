@@ -211,13 +211,13 @@ module gxa_top
   fp32_t [MaxNeighbors-1:0] nbr_bias;
   logic query_error;
   logic [7:0] query_error_detail;
-  logic key_nonfinite;
-  logic value_nonfinite;
+  logic [1:0] dequant_nonfinite;  // rows passed on, used or not
 
   // results of the compute units
   logic [31:0] masked_rows;
   logic [15:0] scale_masked_nbrs;
   logic [MaxHeads-1:0] no_context;
+  logic nonfinite_used;
   logic query_nonfinite;
   logic result_nonfinite;
   logic writes_done;
@@ -421,8 +421,8 @@ module gxa_top
       .scale_masked_nbrs(scale_masked_nbrs),
       .masked_rows(masked_rows),
       .no_context(no_context),
-      .key_nonfinite(key_nonfinite),
-      .value_nonfinite(value_nonfinite),
+      .key_nonfinite(nonfinite_used),
+      .value_nonfinite(1'b0),
       .query_nonfinite(query_nonfinite),
       .result_nonfinite(result_nonfinite),
       .query_error(query_error),
@@ -593,7 +593,7 @@ module gxa_top
       .key_fill_slot            (key_fill.slot),
       .key_scale_release_valid  (scale_release_valid[0]),
       .key_scale_release_entry  (scale_release_entry[0]),
-      .key_nonfinite_input      (key_nonfinite),
+      .key_nonfinite_input      (dequant_nonfinite[0]),
       .value_beat_valid         (port1_clients[1].valid),
       .value_beat_ready         (port1_clients[1].ready),
       .value_beat               (port1_clients[1].beat),
@@ -604,7 +604,7 @@ module gxa_top
       .value_fill_slot          (value_fill.slot),
       .value_scale_release_valid(scale_release_valid[1]),
       .value_scale_release_entry(scale_release_entry[1]),
-      .value_nonfinite_input    (value_nonfinite),
+      .value_nonfinite_input    (dequant_nonfinite[1]),
       .key_rd_en                (key_rd.rd_en),
       .key_rd_buf               (key_rd.rd_buf),
       .key_rd_token             (key_rd.rd_token),
@@ -618,6 +618,7 @@ module gxa_top
       .key_release_buf          (key_rd.release_buf),
       .key_release_token        (key_rd.release_token),
       .key_landed               (key_rd.landed),
+      .key_fill_gen             (key_rd.fill_gen),
       .value_side_rd_en         (value_side_rd.rd_en),
       .value_side_rd_buf        (value_side_rd.rd_buf),
       .value_side_rd_token      (value_side_rd.rd_token),
@@ -631,6 +632,7 @@ module gxa_top
       .value_side_release_buf   (value_side_rd.release_buf),
       .value_side_release_token (value_side_rd.release_token),
       .value_side_landed        (value_side_rd.landed),
+      .value_side_fill_gen      (value_side_rd.fill_gen),
       .value_rd_en              (value_rd.rd_en),
       .value_rd_buf             (value_rd.rd_buf),
       .value_rd_token           (value_rd.rd_token),
@@ -643,7 +645,8 @@ module gxa_top
       .value_release_en         (value_rd.release_en),
       .value_release_buf        (value_rd.release_buf),
       .value_release_token      (value_rd.release_token),
-      .value_landed             (value_rd.landed)
+      .value_landed             (value_rd.landed),
+      .value_fill_gen           (value_rd.fill_gen)
   );
 
   // ---------------------------------------------------------------------------
@@ -664,7 +667,8 @@ module gxa_top
       .score_out       (scores),
       .masked_rows     (masked_rows),
       .masked_neighbors(scale_masked_nbrs),
-      .no_context_mask (no_context)
+      .no_context_mask (no_context),
+      .nonfinite_used  (nonfinite_used)
   );
 
   gxa_softmax u_softmax (
@@ -746,5 +750,10 @@ module gxa_top
   // the read ports report drain through slot_busy instead
   logic unused_port_idle;
   assign unused_port_idle = ^port_idle;
+
+  // Only the score array sees both halves of a token, so it alone decides
+  // whether a passed-on non-finite row was used.
+  logic unused_dequant_nonfinite;
+  assign unused_dequant_nonfinite = ^dequant_nonfinite;
 
 endmodule

@@ -62,14 +62,16 @@ module gxa_dequant_chk
   else $error("beat of another client reached the dequant");
 
   // TILE WRITE HANDSHAKE
+  // The flush cycle is left out of the antecedents: stage B is cleared at its
+  // end.
   a_tile_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      tile_valid && !tile_ready |=> tile_valid)
+      tile_valid && !tile_ready && !flush |=> tile_valid)
   else $error("tile write dropped before ready");
 
   a_tile_payload_stable :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      tile_valid && !tile_ready |=> $stable(
+      tile_valid && !tile_ready && !flush |=> $stable(
       tile_payload
   ))
   else $error("tile write changed while stalled");

@@ -75,6 +75,7 @@ module gxa_score_array_chk
   ) u_ticket_hs (
       .clk    (clk),
       .rst_n  (live),
+      .flush  (flush),
       .valid  (ticket_valid),
       .ready  (ticket_ready),
       .payload(ticket)
@@ -85,6 +86,7 @@ module gxa_score_array_chk
   ) u_score_hs (
       .clk(clk),
       .rst_n(live),
+      .flush(flush),
       .valid(score_valid),
       .ready(score_ready),
       .payload({

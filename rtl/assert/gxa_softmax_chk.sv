@@ -90,6 +90,7 @@ module gxa_softmax_chk
   ) u_score_hs (
       .clk(clk),
       .rst_n(live),
+      .flush(flush),
       .valid(score_valid),
       .ready(score_ready),
       .payload({
@@ -109,6 +110,7 @@ module gxa_softmax_chk
   ) u_prob_hs (
       .clk(clk),
       .rst_n(live),
+      .flush(flush),
       .valid(prob_valid),
       .ready(prob_ready),
       .payload({

@@ -30,6 +30,10 @@ module gxa_tile_buf_chk
 );
 
   // FILLS
+  // A flush clears the half at the end of its cycle, so an attempt that starts
+  // in the flush cycle has nothing to hold in the next. The antecedents below
+  // leave that cycle out, because disable iff does not cover such an attempt
+  // in every simulator.
   a_fill_tokens :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_valid |-> fill_tokens != '0 && fill_tokens <= TokenCountW'(TileTokens))
@@ -37,7 +41,7 @@ module gxa_tile_buf_chk
 
   a_fill_held :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
-      fill_valid && !fill_ready |=> fill_valid)
+      fill_valid && !fill_ready && !flush |=> fill_valid)
   else $error("fill announcement dropped before ready");
 
   // WRITES
@@ -69,7 +73,7 @@ module gxa_tile_buf_chk
   for (genvar b = 0; b < 2; b++) begin : g_buf
     a_landed_holds :
     assert property (@(posedge clk) disable iff (!rst_n || flush)
-        landed[b] && !(release_en && release_buf == 1'(b)) |=> landed[b])
+        landed[b] && !(release_en && release_buf == 1'(b)) && !flush |=> landed[b])
     else $error("landed dropped without a release");
 
     a_counts :

@@ -5,7 +5,9 @@
 // once every row of buffer b's current fill, padding included, has its side
 // band written. A fill announced while b still holds rows of the previous
 // fill waits as pending, and becomes current when the previous fill's last
-// row is released.
+// row is released. fill_gen[b] flips each time a fill of buffer b becomes
+// current, so a reader can tell its own tile's fill from an older one that
+// still reads as landed.
 interface gxa_tile_rd_if;
   import gxa_pkg::*;
 
@@ -26,15 +28,16 @@ interface gxa_tile_rd_if;
   logic [TokenW-1:0]           release_token;
 
   logic [1:0]                  landed;  // per buffer
+  logic [1:0]                  fill_gen;  // per buffer, reset to 0
 
   modport reader(
       output rd_en, output rd_buf, output rd_token, input rd_data, input rd_mask, input rd_nbr_masked,
       input rd_nonfinite, input rd_nbr, input rd_scale, output release_en,
-      output release_buf, output release_token, input landed
+      output release_buf, output release_token, input landed, input fill_gen
   );
   modport tile(
       input rd_en, input rd_buf, input rd_token, output rd_data, output rd_mask, output rd_nbr_masked,
       output rd_nonfinite, output rd_nbr, output rd_scale, input release_en,
-      input release_buf, input release_token, output landed
+      input release_buf, input release_token, output landed, output fill_gen
   );
 endinterface

@@ -54,6 +54,7 @@ module gxa_dequant_unit
     input logic key_release_buf,
     input logic [TokenW-1:0] key_release_token,
     output logic [1:0] key_landed,
+    output logic [1:0] key_fill_gen,
 
     // VALUE SIDE BAND READER
     input logic value_side_rd_en,
@@ -69,6 +70,7 @@ module gxa_dequant_unit
     input logic value_side_release_buf,
     input logic [TokenW-1:0] value_side_release_token,
     output logic [1:0] value_side_landed,
+    output logic [1:0] value_side_fill_gen,
 
     // VALUE ROW READER
     input logic value_rd_en,
@@ -83,7 +85,8 @@ module gxa_dequant_unit
     input logic value_release_en,
     input logic value_release_buf,
     input logic [TokenW-1:0] value_release_token,
-    output logic [1:0] value_landed
+    output logic [1:0] value_landed,
+    output logic [1:0] value_fill_gen
 );
 
   gxa_rd_beat_if key_beat_if ();
@@ -130,6 +133,7 @@ module gxa_dequant_unit
   assign key_rd_if.release_buf = key_release_buf;
   assign key_rd_if.release_token = key_release_token;
   assign key_landed = key_rd_if.landed;
+  assign key_fill_gen = key_rd_if.fill_gen;
 
   assign value_side_rd_if.rd_en = value_side_rd_en;
   assign value_side_rd_if.rd_buf = value_side_rd_buf;
@@ -144,6 +148,7 @@ module gxa_dequant_unit
   assign value_side_rd_if.release_buf = value_side_release_buf;
   assign value_side_rd_if.release_token = value_side_release_token;
   assign value_side_landed = value_side_rd_if.landed;
+  assign value_side_fill_gen = value_side_rd_if.fill_gen;
 
   assign value_rd_if.rd_en = value_rd_en;
   assign value_rd_if.rd_buf = value_rd_buf;
@@ -158,6 +163,7 @@ module gxa_dequant_unit
   assign value_rd_if.release_buf = value_release_buf;
   assign value_rd_if.release_token = value_release_token;
   assign value_landed = value_rd_if.landed;
+  assign value_fill_gen = value_rd_if.fill_gen;
 
   // KEY DEQUANT
   gxa_dequant #(

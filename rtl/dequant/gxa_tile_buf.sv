@@ -61,8 +61,9 @@ module gxa_tile_buf
 
   // The value accumulator releases value rows. Releases on the side band
   // port are ignored.
-  assign rd_value_side.rd_data = '0;
-  assign rd_value_side.landed  = rd_value.landed;
+  assign rd_value_side.rd_data  = '0;
+  assign rd_value_side.landed   = rd_value.landed;
+  assign rd_value_side.fill_gen = rd_value.fill_gen;
 
   logic unused_bits;
   assign unused_bits = ^{

@@ -36,6 +36,7 @@ module gxa_tile_half
   logic [1:0][TokenCountW-1:0] cur_written;  // rows with their side band
   logic [1:0][TokenCountW-1:0] cur_released;
   logic [1:0][       Rows-1:0] cur_live;  // written and not yet released
+  logic [1:0]                  cur_gen;  // flips as each fill becomes current
   logic [1:0]                  pend_valid;
   logic [1:0][TokenCountW-1:0] pend_tokens;
   logic [1:0][TokenCountW-1:0] pend_written;
@@ -54,6 +55,7 @@ module gxa_tile_half
   end
 
   assign rd.landed = landed;
+  assign rd.fill_gen = cur_gen;
 
   // A write goes to the current fill until every row of it has its side
   // band, and to the pending fill after that.
@@ -73,6 +75,7 @@ module gxa_tile_half
 
   // NEXT STATE
   logic [1:0]                  nxt_cur_valid;
+  logic [1:0]                  nxt_cur_gen;
   logic [1:0][TokenCountW-1:0] nxt_cur_tokens;
   logic [1:0][TokenCountW-1:0] nxt_cur_written;
   logic [1:0][TokenCountW-1:0] nxt_cur_released;
@@ -133,11 +136,14 @@ module gxa_tile_half
         nxt_pend_live[b] = pend_live_next;
       end
 
+      nxt_cur_gen[b] = cur_gen[b] ^ (fill_ends[b] && pend_valid[b]);
+
       // ANNOUNCEMENT
       // A fill is taken only while the buffer has no pending fill, so it
       // becomes current when the buffer is or is becoming empty.
       if (fill_hit[b]) begin
         if (!cur_valid[b] || fill_ends[b]) begin
+          nxt_cur_gen[b] = !cur_gen[b];
           nxt_cur_valid[b] = 1'b1;
           nxt_cur_tokens[b] = fill.tokens;
           nxt_cur_written[b] = '0;
@@ -155,6 +161,7 @@ module gxa_tile_half
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
       cur_valid <= '0;
+      cur_gen <= '0;
       cur_tokens <= '0;
       cur_written <= '0;
       cur_released <= '0;
@@ -165,6 +172,7 @@ module gxa_tile_half
       pend_live <= '0;
     end else begin
       cur_valid <= nxt_cur_valid;
+      cur_gen <= nxt_cur_gen;
       cur_tokens <= nxt_cur_tokens;
       cur_written <= nxt_cur_written;
       cur_released <= nxt_cur_released;

@@ -20,7 +20,8 @@ module gxa_score_array
 
     output logic [        31:0] masked_rows,
     output logic [        15:0] masked_neighbors,  // neighbors masked for one head by INT8 scales
-    output logic [MaxHeads-1:0] no_context_mask
+    output logic [MaxHeads-1:0] no_context_mask,
+    output logic                nonfinite_used     // unmasked token with a non-finite key or value
 );
 
   localparam int unsigned Segments = (DimLanes * 16) / AxiDataW;  // as in gxa_query_rd_if
@@ -138,13 +139,36 @@ module gxa_score_array
   logic tile_landed;
   logic issue;
   logic issue_last;
+  logic tile_done;
+  logic [1:0] key_gen_expected;
+  logic [1:0] value_gen_expected;
 
+  // The value accumulator releases the value half and can lag two or more
+  // phases behind, so landed alone may still describe the previous fill of
+  // this buffer. Each half must also show the generation of this tile's fill.
   assign compute_empty = compute_ticket.drain_only || compute_ticket.tokens == '0;
   assign tile_landed = value_rd.landed[compute_ticket.tile_buf] &&
-      (!attention || key_rd.landed[compute_ticket.tile_buf]);
+      value_rd.fill_gen[compute_ticket.tile_buf] == value_gen_expected[compute_ticket.tile_buf] &&
+      (!attention || (key_rd.landed[compute_ticket.tile_buf] &&
+       key_rd.fill_gen[compute_ticket.tile_buf] == key_gen_expected[compute_ticket.tile_buf]));
   assign issue = compute_valid && advance && (compute_empty || tile_landed);
   assign issue_last = compute_empty || (compute_token + 1'b1 == compute_ticket.tokens);
   assign transfer = load_valid && load_done && (!compute_valid || (issue && issue_last));
+  assign tile_done = issue && issue_last && !compute_empty && compute_ticket.last_group;
+
+  // FILL GENERATIONS
+  // The first fill of a buffer after reset or a flush shows generation 1.
+  // Key fills exist in attention mode only.
+  always_ff @(posedge clk) begin
+    if (flush_or_reset) begin
+      key_gen_expected   <= 2'b11;
+      value_gen_expected <= 2'b11;
+    end else if (tile_done) begin
+      value_gen_expected[compute_ticket.tile_buf] <= !value_gen_expected[compute_ticket.tile_buf];
+      if (attention)
+        key_gen_expected[compute_ticket.tile_buf] <= !key_gen_expected[compute_ticket.tile_buf];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (flush_or_reset) begin
@@ -195,6 +219,7 @@ module gxa_score_array
     fp32_t                key_scale;
     logic                 value_mask;
     logic                 value_nbr_masked;
+    logic                 value_nonfinite;
     logic [NeighborW-1:0] value_nbr;
   } side_t;
 
@@ -215,6 +240,7 @@ module gxa_score_array
     side_now.key_scale = key_rd.rd_scale;
     side_now.value_mask = value_rd.rd_mask;
     side_now.value_nbr_masked = value_rd.rd_nbr_masked;
+    side_now.value_nonfinite = value_rd.rd_nonfinite;
     side_now.value_nbr = value_rd.rd_nbr;
     side = held ? held_side : side_now;
     key_row = held ? held_key : key_rd.rd_data;
@@ -469,17 +495,21 @@ module gxa_score_array
   assign head_has_token_next = (returned_meta.token_valid && !combined_mask) ||
       (!head_first_token && returned_meta.token_valid && head_has_token);
 
+  // A non-finite element passed on under the NaN policy counts as used only
+  // when neither half masks its token.
   always_ff @(posedge clk) begin
     if (!rst_n || job_start) begin
       masked_rows <= '0;
       masked_neighbors <= '0;
       no_context_mask <= '0;
+      nonfinite_used <= 1'b0;
       head_has_token <= 1'b0;
       previous_nbr <= '0;
     end else if (count_token) begin
       if (returned_meta.token_valid) begin
         if ((side.key_mask || side.value_mask) && !nbr_masked_any)
           masked_rows <= masked_rows + 1'b1;
+        if (!combined_mask && (side.key_nonfinite || side.value_nonfinite)) nonfinite_used <= 1'b1;
         if (nbr_masked_any && (head_first_token || side.value_nbr != previous_nbr)) begin
           masked_neighbors <= masked_neighbors + 1'b1;
         end

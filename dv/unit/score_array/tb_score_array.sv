@@ -61,8 +61,12 @@ module tb_score_array;
   int current_head;
 
   assign query_bus.loaded = '1;
-  assign key_bus.landed   = key_landed;
+  assign key_bus.landed = key_landed;
   assign value_bus.landed = value_landed;
+
+  // The behavioral buffers always hold the fill the array waits for.
+  assign key_bus.fill_gen = u_dut.key_gen_expected;
+  assign value_bus.fill_gen = u_dut.value_gen_expected;
 
   always_ff @(posedge clk) begin
     if (query_bus.rd_en) begin
@@ -222,7 +226,7 @@ module tb_score_array;
     return {1'($urandom), 8'($urandom_range(131, 122)), 7'($urandom)};
   endfunction
 
-  task automatic fill_tile(int buf_index, int tokens, int head, int tile);
+  task automatic fill_tile(int buf_index, int tokens, int head, int tile, bit mask_all);
     for (int token = 0; token < TileTokens; token++) begin
       for (int dim = 0; dim < DimLanes; dim++) begin
         keys[buf_index][token][dim] = random_bf16();
@@ -244,6 +248,7 @@ module tb_score_array;
         key_mask[buf_index][token] = 1'b1;
         value_mask[buf_index][token] = 1'b1;
       end
+      if (mask_all) key_mask[buf_index][token] = 1'b1;
       if (token < tokens && !key_nbr_masked[buf_index][token] &&
           (key_mask[buf_index][token] || value_mask[buf_index][token])) begin
         expected_masked_rows++;
@@ -259,7 +264,9 @@ module tb_score_array;
     ticket_bus.valid = 1'b0;
   endtask
 
-  task automatic run_job(int head_dim, int stall);
+  // masked_heads have every row masked, late_heads only the rows of their first tile
+  task automatic run_job(int head_dim, int stall, logic [Heads-1:0] masked_heads = '0,
+                         logic [Heads-1:0] late_heads = '0);
     stall_percent = stall;
     job_desc = '0;
     job_desc.mode = ModeAttention;
@@ -274,7 +281,7 @@ module tb_score_array;
     job_start = 1'b0;
     expected_masked_rows = 0;
     expected_masked_neighbors = 0;
-    expected_no_context = '0;
+    expected_no_context = MaxHeads'(masked_heads);
     for (int head = 0; head < Heads; head++) begin
       current_head = head;
       for (int group = 0; group < Groups; group++)
@@ -290,7 +297,8 @@ module tb_score_array;
         wait (idle);
         key_landed[buf_index]   = 1'b0;
         value_landed[buf_index] = 1'b0;
-        fill_tile(buf_index, tokens, head, tile);
+        fill_tile(buf_index, tokens, head, tile,
+                  masked_heads[head] || (late_heads[head] && tile == 0));
         if (head == 1 && tile == 0) expected_masked_neighbors++;
         fork
           begin
@@ -336,6 +344,37 @@ module tb_score_array;
     end
   endtask
 
+  // ---------------------------------------------------------------------------
+  // NO-CONTEXT MASK
+  // ---------------------------------------------------------------------------
+  // The sequencer copies the mask into the job result as it stands. A bit may
+  // rise only once the last tile of its head has been issued, and it holds
+  // until the next job starts.
+  logic [MaxHeads-1:0] last_tile_issued;
+  logic [MaxHeads-1:0] no_context_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || job_start) begin
+      last_tile_issued = '0;
+      no_context_seen  = '0;
+    end else begin
+      if ((no_context_seen & ~no_context_mask) != '0) begin
+        errors++;
+        $error("no-context mask fell from %b to %b during the job", no_context_seen,
+               no_context_mask);
+      end
+      if ((no_context_mask & ~last_tile_issued) != '0) begin
+        errors++;
+        $error("no-context mask %b set before the last tile of the head (issued %b)",
+               no_context_mask, last_tile_issued);
+      end
+      no_context_seen = no_context_mask;
+      if (ticket_bus.valid && ticket_bus.ready && ticket_bus.ticket.last_tile &&
+          !ticket_bus.ticket.drain_only && ticket_bus.ticket.group == '0)
+        last_tile_issued[ticket_bus.ticket.head] = 1'b1;
+    end
+  end
+
   int unsigned start_cycle;
   int unsigned full_rate_cycles;
 
@@ -360,6 +399,7 @@ module tb_score_array;
         run_job(DimLanes, 0);
         run_job(32, 30);
         run_job((DimLanes >= 96) ? 96 : 32, 10);
+        run_job(32, 20, 2'b01, 2'b10);
       end
       begin
         repeat (WatchdogCycles) @(posedge clk);

@@ -22,6 +22,7 @@ module tb_score_flags;
   logic [31:0] masked_rows;
   logic [15:0] masked_neighbors;
   logic [MaxHeads-1:0] no_context_mask;
+  logic nonfinite_used;
 
   gxa_ticket_if ticket_bus ();
   gxa_query_rd_if query_bus ();
@@ -45,7 +46,8 @@ module tb_score_flags;
       .score_out       (score_bus.source),
       .masked_rows     (masked_rows),
       .masked_neighbors(masked_neighbors),
-      .no_context_mask (no_context_mask)
+      .no_context_mask (no_context_mask),
+      .nonfinite_used  (nonfinite_used)
   );
 
   gxa_softmax u_softmax (
@@ -68,6 +70,7 @@ module tb_score_flags;
   logic key_nonfinite[2][TileTokens];
   logic [NeighborW-1:0] row_nbr[2][TileTokens];
   logic value_mask[2][TileTokens];
+  logic value_nonfinite[2][TileTokens];
   logic [1:0] key_landed;
   logic [1:0] value_landed;
   logic [MaxGroups-1:0] query_loaded;
@@ -76,8 +79,12 @@ module tb_score_flags;
   int unsigned query_releases;
 
   assign query_bus.loaded = query_loaded;
-  assign key_bus.landed   = key_landed;
+  assign key_bus.landed = key_landed;
   assign value_bus.landed = value_landed;
+
+  // The behavioral buffers always hold the fill the array waits for.
+  assign key_bus.fill_gen = u_score.key_gen_expected;
+  assign value_bus.fill_gen = u_score.value_gen_expected;
 
   always_ff @(posedge clk) begin
     if (query_bus.rd_en) begin
@@ -104,7 +111,7 @@ module tb_score_flags;
       value_bus.rd_data <= '0;
       value_bus.rd_mask <= value_mask[value_bus.rd_buf][value_bus.rd_token];
       value_bus.rd_nbr_masked <= 1'b0;
-      value_bus.rd_nonfinite <= 1'b0;
+      value_bus.rd_nonfinite <= value_nonfinite[value_bus.rd_buf][value_bus.rd_token];
       value_bus.rd_nbr <= row_nbr[value_bus.rd_buf][value_bus.rd_token];
       value_bus.rd_scale <= Fp32One;
     end
@@ -194,6 +201,7 @@ module tb_score_flags;
       key_mask[buf_index][token] = 1'b0;
       key_nonfinite[buf_index][token] = 1'b0;
       value_mask[buf_index][token] = 1'b0;
+      value_nonfinite[buf_index][token] = 1'b0;
       row_nbr[buf_index][token] = NeighborW'((tile * TileTokens + token) / 40);
     end
   endtask
@@ -385,6 +393,52 @@ module tb_score_flags;
     expect_clean_sums("huge scores", 0, none);
   endtask
 
+  // NONFINITE_INPUT SCOPE
+  // A row passed on with a non-finite element flags the job only when the
+  // other half leaves its token unmasked. Pooled jobs read no keys.
+  task automatic nonfinite_job(string name, mode_e mode, int case_index, logic want);
+    start_job(mode, DimLanes, 1'b1);
+    set_queries(DimLanes);
+    fill_tile(0, 0, DimLanes);
+    fill_tile(1, 1, DimLanes);
+    key_nonfinite[0][3] = 1'b1;
+    value_mask[0][3] = 1'b1;
+    value_nonfinite[1][9] = mode == ModeAttention;  // key masks apply in attention only
+    key_mask[1][9] = 1'b1;
+    case (case_index)
+      1: value_nonfinite[1][20] = 1'b1;
+      2: key_nonfinite[0][30] = 1'b1;
+      default: ;
+    endcase
+    if (mode == ModeAttention) begin
+      run_head(0, 2, TileTokens);
+    end else begin
+      current_head = 0;
+      key_landed   = '0;
+      value_landed = '1;
+      for (int tile = 0; tile < 2; tile++) begin
+        ticket_t ticket;
+        ticket = make_ticket(0, tile, 2, 0, TileTokens);
+        ticket.last_group = 1'b1;
+        send_ticket(ticket);
+      end
+      send_drain(0);
+    end
+    wait_idle();
+    if (nonfinite_used !== want) begin
+      errors++;
+      $error("nonfinite scope, %s: nonfinite_used %b, expected %b", name, nonfinite_used, want);
+    end
+  endtask
+
+  task automatic nonfinite_scope();
+    nonfinite_job("both masked by the other half", ModeAttention, 0, 1'b0);
+    nonfinite_job("unmasked value row", ModeAttention, 1, 1'b1);
+    nonfinite_job("unmasked key row", ModeAttention, 2, 1'b1);
+    nonfinite_job("pooled, key rows unread", ModePoolSum, 2, 1'b0);
+    nonfinite_job("pooled, unmasked value row", ModePoolSum, 1, 1'b1);
+  endtask
+
   // Head 0 has tokens that are all masked and one query with a NaN element,
   // which must still reach the output flagged. Head 1 has no tokens and no
   // query loads at all.
@@ -538,6 +592,7 @@ module tb_score_flags;
         key_infinity_everywhere();
         huge_scores();
         no_context();
+        nonfinite_scope();
         flush_mid_phase();
         sustained_rate();
       end

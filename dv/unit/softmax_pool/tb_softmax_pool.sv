@@ -81,8 +81,12 @@ module tb_softmax_pool;
   int unsigned masked_seen[Heads];
 
   assign query_bus.loaded = query_loaded;
-  assign key_bus.landed   = key_landed;
+  assign key_bus.landed = key_landed;
   assign value_bus.landed = value_landed;
+
+  // The behavioral buffers always hold the fill the array waits for.
+  assign key_bus.fill_gen = u_score.key_gen_expected;
+  assign value_bus.fill_gen = u_score.value_gen_expected;
 
   always_ff @(posedge clk) begin
     if (query_bus.rd_en) begin

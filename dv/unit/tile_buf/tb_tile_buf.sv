@@ -34,6 +34,7 @@ module tile_half_agent
   int unsigned side_count[MaxFills];
   int unsigned release_count[MaxFills];
   int fill_queue[2][$];  // per buffer, oldest is current
+  int unsigned fills_retired[2];  // per buffer, since reset or flush
   int unsigned announced;
   int unsigned wr_fill;  // fill that the writer is on
   int unsigned fills_done;
@@ -59,6 +60,11 @@ module tile_half_agent
     return side_count[fill_queue[b][0]] == fill_tokens[fill_queue[b][0]];
   endfunction
 
+  // The generation flips as each fill becomes current.
+  function automatic bit model_gen(int b);
+    return 1'((fills_retired[b] + ((fill_queue[b].size() != 0) ? 1 : 0)) % 2);
+  endfunction
+
   function automatic bit row_free(int b, int fill_index, int unsigned token);
     int current;
     current = fill_queue[b][0];
@@ -78,6 +84,7 @@ module tile_half_agent
     end
     fill_queue[0].delete();
     fill_queue[1].delete();
+    fills_retired = '{0, 0};
     announced = 0;
     wr_fill = 0;
     fills_done = 0;
@@ -119,6 +126,14 @@ module tile_half_agent
       for (int b = 0; b < 2; b++) begin
         if (rd.landed[b] !== model_landed(b)) begin
           $error("landed[%0d] is %b, model %b", b, rd.landed[b], model_landed(b));
+          errors++;
+        end
+        if (rd.fill_gen[b] !== model_gen(b)) begin
+          $error("fill_gen[%0d] is %b, model %b", b, rd.fill_gen[b], model_gen(b));
+          errors++;
+        end
+        if (HasSideReader && side_rd.fill_gen[b] !== rd.fill_gen[b]) begin
+          $error("side band port fill_gen[%0d] differs from the row port", b);
           errors++;
         end
       end
@@ -200,6 +215,7 @@ module tile_half_agent
         release_count[current]++;
         if (release_count[current] == fill_tokens[current]) begin
           void'(fill_queue[rd.release_buf].pop_front());
+          fills_retired[rd.release_buf]++;
           fills_done++;
         end
       end
