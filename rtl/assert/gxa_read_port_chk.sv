@@ -50,9 +50,8 @@ module gxa_read_port_chk
   // RESET
   // ---------------------------------------------------------------------------
   a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n && $past(
-      !rst_n
-  ) |-> !m_axi_arvalid && !m_axi_rready && !req_ready && !beat_valid)
+  assert property (@(posedge clk) !rst_n ##1 !rst_n
+      |-> !m_axi_arvalid && !m_axi_rready && !req_ready && !beat_valid)
   else $error("read port offers or accepts a transfer in reset");
 
   // ---------------------------------------------------------------------------
@@ -131,7 +130,7 @@ module gxa_read_port_chk
       cut <= 1'b0;
     end else begin
       if (beat_valid && beat_ready) begin
-        next_beat <= beat_payload.last ? '0 : next_beat + 1'b1;
+        next_beat <= beat_payload.last ? '0 : beat_payload.beat + 1'b1;
         cut <= 1'b0;
       end
       if (|drop_slot) cut <= 1'b1;
