@@ -41,7 +41,7 @@ UNIT_TESTS := fifo \
 TOP_TESTS := top_single top_shapes top_back_to_back top_malformed top_masking top_corners \
   top_random top_reset top_util top_tiling
 # failing tests kept in the suite, each listed in the README's known issues
-KNOWN_FAIL := top_corners top_random
+KNOWN_FAIL :=
 
 # the random tests start from a random state of the whole design
 $(BUILD)/test/top_random.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_top
