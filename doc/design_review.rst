@@ -24,7 +24,7 @@ run that covers the case. A test named here but not yet in the suite is marked
      - high
      - Rows are released one by one and the next fill is announced one tile
        ahead. Queries are split over both ports and reserved per group.
-     - planned: top-level utilization test
+     - top_util (89.7% against 85%)
    * - DR-02
      - An abort of job 0 while job 2's descriptor read is outstanding drains
        the whole port, so job 2 never completes and blocks every later
@@ -32,8 +32,8 @@ run that covers the case. A test named here but not yet in the suite is marked
      - high
      - Bursts carry the job slot and a drain drops only that slot. A timed-out
        descriptor read ends its own job as DESC_READ_ERROR.
-     - read_port (slot drop with a live descriptor burst); planned: top-level
-       abort with a descriptor prefetch
+     - read_port (slot drop with a live descriptor burst), top_corners (abort
+       with 64 + 64 bursts outstanding)
    * - DR-03
      - With one index equal to the bound, or every neighbor masked, the head
        has no tiles, so nothing reaches the normalizer, and an all-masked tile
@@ -41,15 +41,16 @@ run that covers the case. A test named here but not yet in the suite is marked
      - high
      - A zero-token ticket for every empty head, a no-token-yet flag in place
        of a sentinel k, and zeros from the normalizer when l is zero.
-     - gather (index equal to the bound), sequencer (zero-token heads);
-       planned: top-level NO_CONTEXT jobs
+     - gather (index equal to the bound), sequencer (zero-token heads),
+       top_masking (index equal to the bound, every neighbor masked)
    * - DR-04
      - Pooled max over an all-negative column returns 0 with status OK, and
        pooled tiles never became ready because no key half lands.
      - high
      - Partials start at minus infinity and fold with max, masked and padding
        tokens hold the lane, and a pooled tile waits only for its value half.
-     - value_lane (pooled max, negative columns)
+     - value_lane (pooled max, negative columns), softmax_pool, top_masking
+       (pooled max with every neighbor masked)
    * - DR-05
      - A d 128 job leaves Inf in a masked row and a d 64 job reuses the tile,
        so unused dimensions give 0 x Inf = NaN in a good score.
@@ -57,7 +58,7 @@ run that covers the case. A test named here but not yet in the suite is marked
      - Products of dimensions at or above the head dimension are forced to
        zero in the score array and the value lanes.
      - score_array and value_acc (stale non-finite data above the head
-       dimension)
+       dimension), top_back_to_back (falling head dimension after NaN rows)
    * - DR-06
      - At d 32 with short latency the next fill rewrote a shared side band
        after the key half was released, clearing a value row's mask before its
@@ -65,29 +66,32 @@ run that covers the case. A test named here but not yet in the suite is marked
      - high
      - Each tile half has its own side band, released with it. The score
        array ORs both masks.
-     - tile_buf (separate halves); planned: top-level short-latency d 32 run
-       with faults on value rows
+     - tile_buf (separate halves), score_tile (value reader two tiles behind),
+       top_random (latency from 5 cycles, faults on rows); a directed
+       short-latency d 32 run with faults on value rows is still planned
    * - DR-07
      - Tile 0's best score is -60 and tile 1 holds +60, a shift of 173. The
        exponent subtraction on l wraps and a zero accumulator became Inf.
      - high
      - A value whose exponent field is at most the shift flushes to zero, and
        zero stays zero.
-     - softmax and value_lane (-60 then +60 and the reverse)
+     - softmax and value_lane (-60 then +60 and the reverse), top_corners
+       (scores rising and falling by 60 over 8 tiles)
    * - DR-08
      - One small job with nothing after it never drains its last group, so it
        never completes. Tickets had no job identity.
      - high
      - A drain-only ticket after each head's last phase. Tickets and writes
        carry the job slot.
-     - sequencer (drain-only tickets); planned: top-level single job
+     - sequencer (drain-only tickets), top_single (one job, empty ring
+       behind it)
    * - DR-09
      - BF16 output of 1.00390625 rounds to 1.0, an error of 3.9e-3 against a
        bound of 1.97e-3 with no arithmetic error.
      - high
      - None in hardware. Accuracy is measured on FP32 output and BF16 output
        is held to the bound plus half an ulp. Listed as a known issue.
-     - planned: top-level accuracy check on both output formats
+     - top_shapes and top_corners (accuracy on both output formats)
    * - DR-10
      - Aborts by ring index could name a job with no state, overwrite each
        other, or name an old and a new job at once.
@@ -95,7 +99,7 @@ run that covers the case. A test named here but not yet in the suite is marked
      - Aborts name a 32-bit sequence number and act on the running or a
        fetched job, and ABORT_HIT reports the outcome.
      - completion (aborts of running, fetched and completed jobs, and one
-       racing a completion)
+       racing a completion), sequencer (abort after the status is decided)
    * - DR-11
      - A reset in mid-traffic with the memory not reset reuses an ID that
        still has a response in flight.
@@ -103,28 +107,31 @@ run that covers the case. A test named here but not yet in the suite is marked
      - The AXI peers must be reset with the engine (interface specification,
        Reset).
      - csr (access in the first cycle after reset), read_port (reset in
-       mid-traffic); planned: top-level reset in mid-traffic
+       mid-traffic), top_reset (reset in mid-traffic with the memory reset)
    * - DR-12
      - INT8 at chunk length 256 with a 32-bit scale buffer stalls about 150
        cycles a chunk.
      - medium
      - The scale buffer is 512 bits wide, written a beat a cycle, and holds
        four vectors a port.
-     - dequant (full-rate INT8 rows); planned: INT8 read-rate run
+     - dequant (INT8 d 128 at chunk length 256 at one beat a cycle, no
+       stall)
    * - DR-13
      - FP8 or INT8 at d 32 or 64 with one row a burst covers only 160 or 320
        ns of latency with 64 IDs.
      - low
      - Consecutive rows share bursts of up to 4 beats where the row stride
        equals the footprint.
-     - gather (shared bursts); planned: FP8 d 32 read-rate run
+     - gather (shared bursts); an FP8 d 32 read-rate run at the top level is
+       still planned
    * - DR-14
      - A rescale inside the two-cycle accumulate loop adds about 0.8 ns to a
        loop with 0.4 ns to spare.
      - medium
      - The rescaled addend is computed from the hold register in the cycle
        before the first multiply-accumulate.
-     - planned: synthesis of the value lane at 400 MHz
+     - synth-slices (value lane +825 ps at 2.5 ns, slow corner); the full
+       value accumulator is not yet timed
    * - SR-1
      - The score array starts a tile on its key half alone. A value row that
        returns SLVERR after group 0 was scored is counted in l by group 0 but
@@ -132,14 +139,16 @@ run that covers the case. A test named here but not yet in the suite is marked
      - high
      - A tile is scored only once both halves, with their side bands, have
        landed.
-     - score_array (value half landing late)
+     - score_array (value half landing late), score_tile (value half of the
+       previous fill still current)
    * - SR-2
      - A job aborted or rejected before dispatch wrote its record without a
        room check and overwrote an unread record.
      - high
      - Every record waits in the completion queue until the ring has room,
        whatever its status.
-     - completion (full ring with rejected and aborted jobs)
+     - completion (full ring with rejected and aborted jobs), the formal
+       proof of completion ordering and ring room
    * - SR-3
      - A NaN query element, or scores that overflow, leave l at zero and the
        normalizer writes zeros with status OK.
@@ -147,11 +156,12 @@ run that covers the case. A test named here but not yet in the suite is marked
      - Per-query flags for a non-finite query element and a non-finite score
        of an unmasked token reach the normalizer, which writes NaN for that
        query and reports NONFINITE_INPUT or NONFINITE_RESULT.
-     - score_array (flags), normalizer (NaN rows)
+     - score_flags (query and score flags), normalizer (NaN rows)
    * - SR-4
      - With the NaN policy on, a row with a key bus error and an Inf in its
        value row gets p = 0, and the lanes compute 0 x Inf = NaN.
      - high
      - The combined key and value mask travels with p, and the lanes gate on
        it.
-     - value_lane (masked token with Inf value)
+     - value_lane and value_acc (masked tokens carrying NaN or Inf),
+       score_flags (a non-finite row masked by its other half)
