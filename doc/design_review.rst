@@ -67,8 +67,8 @@ run that covers the case. A test named here but not yet in the suite is marked
      - Each tile half has its own side band, released with it. The score
        array ORs both masks.
      - tile_buf (separate halves), score_tile (value reader two tiles behind),
-       top_random (latency from 5 cycles, faults on rows); a directed
-       short-latency d 32 run with faults on value rows is still planned
+       top_random (latencies from 5 cycles); a directed short-latency d 32
+       run with faults on value rows is still planned
    * - DR-07
      - Tile 0's best score is -60 and tile 1 holds +60, a shift of 173. The
        exponent subtraction on l wraps and a zero accumulator became Inf.
