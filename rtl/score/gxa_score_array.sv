@@ -66,7 +66,9 @@ module gxa_score_array
   logic load_blocked;
   logic transfer;
 
-  bf16_t [DimLanes-1:0] query_bank[2][QueryLanes];
+  // Packed, so synthesis builds the two query banks from flops; they are read
+  // whole every cycle and are no candidate for a RAM.
+  bf16_t [1:0][QueryLanes-1:0][DimLanes-1:0] query_bank;
   logic [QueryLanes-1:0] query_nonfinite[2];
 
   // Only an attention ticket with tokens loads its group's queries. The
