@@ -184,9 +184,10 @@ module gxa_read_port_chk
       retire |-> (read_beat && read_last) ^ (head_ready && head_dropped) ^ head_timeout)
   else $error("retire for more than one reason");
 
+  // A drop that starts inside the window hides the queued beats, so it ends the attempt.
   a_head_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      head_ready && !head_dropped && beat_ready && !(|drop_slot) |-> ##[0:DeliverBound] beat_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || (|drop_slot))
+      head_ready && !head_dropped && beat_ready |-> ##[0:DeliverBound] beat_valid)
   else $error("ready head not delivered in time");
 
   a_read_needs_head :
