@@ -227,16 +227,34 @@ endtask
 // BUS MONITORS
 // ---------------------------------------------------------------------------
 int outstanding[2] = '{0, 0};  // read bursts issued and not finished, a port
+int id_open[2][64];  // the same by ID, so a stray beat is not taken for a burst's end
 
 always @(posedge clk) begin
   if (!rst_n) begin
     outstanding[0] <= 0;
     outstanding[1] <= 0;
+    foreach (id_open[p, id]) id_open[p][id] = 0;
   end else begin
-    outstanding[0] <= outstanding[0] + int'(m0_axi_arvalid && m0_axi_arready)
-        - int'(m0_axi_rvalid && m0_axi_rready && m0_axi_rlast);
-    outstanding[1] <= outstanding[1] + int'(m1_axi_arvalid && m1_axi_arready)
-        - int'(m1_axi_rvalid && m1_axi_rready && m1_axi_rlast);
+    int change[2];
+    change = '{0, 0};
+    if (m0_axi_arvalid && m0_axi_arready) begin
+      id_open[0][m0_axi_arid]++;
+      change[0]++;
+    end
+    if (m1_axi_arvalid && m1_axi_arready) begin
+      id_open[1][m1_axi_arid]++;
+      change[1]++;
+    end
+    if (m0_axi_rvalid && m0_axi_rready && m0_axi_rlast && id_open[0][m0_axi_rid] > 0) begin
+      id_open[0][m0_axi_rid]--;
+      change[0]--;
+    end
+    if (m1_axi_rvalid && m1_axi_rready && m1_axi_rlast && id_open[1][m1_axi_rid] > 0) begin
+      id_open[1][m1_axi_rid]--;
+      change[1]--;
+    end
+    outstanding[0] <= outstanding[0] + change[0];
+    outstanding[1] <= outstanding[1] + change[1];
   end
 end
 
@@ -359,6 +377,7 @@ endfunction
 // JOB LAYOUT
 // ---------------------------------------------------------------------------
 int unsigned laid_out = 0;
+gxa_job region_owner[Regions];  // last job placed in each region
 real table_max_abs[longint unsigned];  // largest |V| of each table, by table base
 
 function automatic void key_value_row(gxa_job job, real amp, output logic [7:0] bytes[$]);
@@ -407,6 +426,13 @@ function automatic void layout_job(gxa_job job);
   int unsigned heads = job.d.head_count;
   real max_abs = 0.0;
 
+  if (region_owner[laid_out%Regions] != null && region_owner[laid_out%Regions].record_cycle == 0)
+    fail($sformatf(
+         "%s laid out over the data of %s, which has no record yet",
+         job.name,
+         region_owner[laid_out%Regions].name
+         ));
+  region_owner[laid_out%Regions] = job;
   job.placed = 1'b1;
   job.region_lo = DataBase + longint'(laid_out % Regions) * RegionSpan;
   laid_out++;
@@ -509,6 +535,18 @@ function automatic void layout_job(gxa_job job);
     int unsigned j = $urandom_range(job.d.head_dim - 1);
     bit value = $urandom_range(1);
     longint unsigned addr = row_addr(job, n, h, r, value);
+    if (job.d.kv_fmt == KvInt8)
+      job.notes.push_back(
+          $sformatf("zero %s scale: chunk %0d head %0d row %0d", value ? "value" : "key", n, h, r));
+    else
+      job.notes.push_back($sformatf(
+                          "non-finite %s element: chunk %0d head %0d row %0d dim %0d",
+                          value ? "value" : "key",
+                          n,
+                          h,
+                          r,
+                          j
+                          ));
     if (job.d.kv_fmt == KvBf16) begin
       longint unsigned e = addr + 2 * j;
       logic [31:0] word = get_word(e & ~64'h3);
@@ -641,6 +679,7 @@ endfunction
 // RINGS
 // ---------------------------------------------------------------------------
 gxa_job inflight[$];
+int unsigned status_count[int];  // records seen, by status code
 int unsigned lifetime_records = 0;  // records since the last reset
 int unsigned lifetime_errors = 0;  // of them, status other than OK
 bit irq_completion_seen = 1'b0;  // since IRQ_STATUS was last cleared
@@ -721,9 +760,80 @@ task automatic send_abort(gxa_job job);
   reg_read(RegStatus, status);
   job.abort_sent = 1'b1;
   job.abort_hit  = status[StatusBitAbortHit];
+  reg_read(RegCurSeq, job.abort_cur_seq);
   $display("cycle %0d: abort of job %0d (%s), %s", cycle, job.seq, job.name,
            job.abort_hit ? "hit" : "missed");
 endtask
+
+// ---------------------------------------------------------------------------
+// FAILURE REPORT
+// ---------------------------------------------------------------------------
+bit verbose_records = 1'b0;  // print every record, not only failing ones
+
+function automatic string fault_name(int kind);
+  case (kind)
+    FaultSlverr: return "SLVERR";
+    FaultDecerr: return "DECERR";
+    FaultPoison: return "poison";
+    FaultUnanswered: return "unanswered";
+    FaultWriteSlverr: return "write SLVERR";
+    FaultWriteDecerr: return "write DECERR";
+    default: return $sformatf("fault %0d", kind);
+  endcase
+endfunction
+
+// Names a faulted beat by what the job keeps there, so a failing job of a
+// random run can be rebuilt as a directed one.
+function automatic string beat_place(gxa_job job, longint unsigned addr);
+  longint unsigned offset;
+  longint unsigned section;
+  longint unsigned rest;
+  string part[4] = '{"key row", "value row", "key scales", "value scales"};
+  if (addr >= job.d.query_base && job.d.mode == ModeAttention &&
+      addr < job.d.query_base + 2 * longint'(job.d.head_count) * job.d.query_count * job.d.head_dim)
+    return $sformatf("query beat %0d", (addr - job.d.query_base) / 64);
+  if (addr >= job.d.nbr_base && addr < job.d.nbr_base + 8 * longint'(round_up(job.d.nbr_count, 8)))
+    return $sformatf("list beat %0d", (addr - job.d.nbr_base) / 64);
+  if (addr >= JobRingBase && addr < JobRingBase + 128 * longint'(job_size()))
+    return $sformatf(
+        "descriptor slot %0d beat %0d",
+        (addr - JobRingBase) / 128,
+        ((addr - JobRingBase) % 128) / 64
+    );
+  if (addr < job.d.table_base || job.d.value_offset == 0 || job.d.row_stride == 0)
+    return $sformatf("address %h", addr);
+  offset = addr - job.d.table_base;
+  section = offset / job.d.value_offset;
+  rest = offset % job.d.value_offset;
+  if (section > 3) return $sformatf("address %h", addr);
+  if (section >= 2)
+    return $sformatf(
+        "%s chunk %0d head %0d beat %0d",
+        part[section],
+        rest / job.d.chunk_stride,
+        (rest % job.d.chunk_stride) / job.d.head_stride,
+        (rest % job.d.head_stride) / 64
+    );
+  return $sformatf(
+      "%s chunk %0d head %0d row %0d beat %0d",
+      part[section],
+      rest / job.d.chunk_stride,
+      (rest % job.d.chunk_stride) / job.d.head_stride,
+      (rest % job.d.head_stride) / job.d.row_stride,
+      (rest % job.d.row_stride) / 64
+  );
+endfunction
+
+function automatic void describe_job(gxa_job job);
+  string list = "";
+  $display("  %s, tag %h, abort %s", job.shape(), job.d.tag,
+           job.abort_sent ? (job.abort_hit ? "hit" : "missed") : "none");
+  foreach (job.nbr_index[n]) list = {list, $sformatf(" %0d", job.nbr_index[n])};
+  $display("  table bound %0d, neighbors%s", job.d.table_bound, list);
+  foreach (job.faults[f])
+  $display("  %s on %s", fault_name(job.faults[f].kind), beat_place(job, job.faults[f].base));
+  foreach (job.notes[i]) $display("  %s", job.notes[i]);
+endfunction
 
 // ---------------------------------------------------------------------------
 // RECORD CHECK
@@ -734,6 +844,7 @@ function automatic void check_record(gxa_job job, record_t r);
   int unsure;
   int unsigned expected_phase = ((checked / cpl_size()) % 2) == 0;
   string who = $sformatf("job %0d (%s)", job.seq, job.name);
+  int unsigned errors_before = errors;
 
   job.record_cycle = r.cycle;
   if (job.abort_when_full && !job.abort_sent)
@@ -789,6 +900,7 @@ function automatic void check_record(gxa_job job, record_t r);
     end
   end
 
+  status_count[b[7:0]]++;
   lifetime_records++;
   if (b[7:0] != StatusOk) begin
     lifetime_errors++;
@@ -796,8 +908,9 @@ function automatic void check_record(gxa_job job, record_t r);
   end
   irq_completion_seen = 1'b1;
   last_record = r.cycle;
-  if (b[7:0] != status || errors != 0)
+  if (b[7:0] != status || errors != errors_before || verbose_records)
     $display("cycle %0d: record of %s status %0d detail %0d", r.cycle, who, b[7:0], b[15:8]);
+  if (b[7:0] != status || errors != errors_before) describe_job(job);
 endfunction
 
 // ---------------------------------------------------------------------------
@@ -807,6 +920,13 @@ task automatic return_records();
   if (cpl_return_delay_max != 0) repeat ($urandom_range(cpl_return_delay_max)) @(posedge clk);
   reg_write(RegCplHead, checked % cpl_size());
 endtask
+
+// A record can land while the interrupt is being cleared, before run_jobs has
+// checked it, and its error bit is then legitimately set.
+function automatic bit failing_record_waiting();
+  foreach (records[i]) if (records[i].beat[7:0] != StatusOk) return 1'b1;
+  return 1'b0;
+endfunction
 
 task automatic clear_irq();
   logic [31:0] status;
@@ -818,7 +938,8 @@ task automatic clear_irq();
   // IRQ_STATUS may be set some cycles after the B handshake, so settle first
   repeat (8) @(posedge clk);
   reg_read(RegIrqStatus, status);
-  if (status[IrqBitError] && !irq_error_seen) fail("IRQ_STATUS.ERROR set with no failing record");
+  if (status[IrqBitError] && !irq_error_seen && !failing_record_waiting())
+    fail("IRQ_STATUS.ERROR set with no failing record");
   reg_write(RegIrqStatus, status);
   last_irq_clear = cycle;
   irq_completion_seen = 1'b0;
@@ -853,19 +974,33 @@ task automatic run_jobs(gxa_job jobs[$]);
     end
 
     if (records.size() != 0) begin
-      gxa_job job = inflight.pop_front();
-      check_record(job, records.pop_front());
-      checked++;
+      check_next_record();
       done++;
-      refresh_windows_and_faults();
-      return_records();
-      if (use_irq && records.size() == 0) clear_irq();
     end else begin
       @(posedge clk);
       if (use_irq && records.size() != 0 && records[0].cycle > last_irq_clear + 2 &&
           cycle > records[0].cycle + 64 && !irq)
         fail("irq low 64 cycles after a record landed");
     end
+  end
+endtask
+
+// Checks the oldest landed record against the oldest job in flight and
+// returns its ring entry.
+task automatic check_next_record();
+  gxa_job job = inflight.pop_front();
+  check_record(job, records.pop_front());
+  checked++;
+  refresh_windows_and_faults();
+  return_records();
+  if (use_irq && records.size() == 0) clear_irq();
+endtask
+
+// Checks records until every posted job has one.
+task automatic collect_inflight();
+  while (inflight.size() != 0) begin
+    if (records.size() != 0) check_next_record();
+    else @(posedge clk);
   end
 endtask
 
@@ -881,10 +1016,12 @@ task automatic wait_quiet(int unsigned limit = 20_000);
   end
   if (waited >= limit)
     fail($sformatf(
-         "bus not quiet after %0d cycles: %0d reads and %0d writes open",
+         "bus not quiet after %0d cycles: %0d reads and %0d writes open, %0d and %0d bursts outstanding",
          limit,
          u_mem.reads_open(),
-         u_mem.writes_open()
+         u_mem.writes_open(),
+         outstanding[0],
+         outstanding[1]
          ));
   repeat (16) @(posedge clk);
 endtask
@@ -930,6 +1067,12 @@ task automatic final_checks();
   u_mem.report();
 endtask
 
+function automatic void report_statuses();
+  string line = "records by status:";
+  foreach (status_count[code]) line = {line, $sformatf(" %0d x %0d", code, status_count[code])};
+  $display("%s", line);
+endfunction
+
 task automatic report_accuracy(bit required);
   int unsigned elements = gxa_ref_stat_elements();
   int unsigned misses = gxa_ref_stat_ulp_misses();
@@ -943,12 +1086,15 @@ endtask
 
 task automatic finish_test();
   $display("%0d checks, %0d errors", checks, errors);
+  // The failing branch is an else, because some simulators run on past
+  // $finish to the end of the time step.
   if (errors == 0) begin
     $display("TEST PASSED %s", test_name);
     $finish;
+  end else begin
+    $display("TEST FAILED %s", test_name);
+    $fatal(1, "%0d errors", errors);
   end
-  $display("TEST FAILED %s", test_name);
-  $fatal(1, "%0d errors", errors);
 endtask
 
 // ---------------------------------------------------------------------------
@@ -993,6 +1139,7 @@ task automatic reset_in_traffic(int unsigned hold_cycles, output logic [31:0] fi
   u_mem.clear_logs();
   inflight.delete();
   records.delete();
+  foreach (region_owner[i]) region_owner[i] = null;
   posted = 0;
   checked = 0;
   record_writes = 0;
@@ -1051,10 +1198,10 @@ always @(posedge clk) begin
     $display("ERROR cycle %0d: watchdog, no progress for %0d cycles", cycle, watchdog_limit);
     $display("  %0d and %0d read bursts outstanding, %0d records waiting", outstanding[0],
              outstanding[1], records.size());
-    foreach (inflight[i])
-    $display(
-        "  job %0d in flight: %s, tag %h", inflight[i].seq, inflight[i].shape(), inflight[i].d.tag
-    );
+    foreach (inflight[i]) begin
+      $display("  job %0d in flight, posted at cycle %0d", inflight[i].seq, inflight[i].post_cycle);
+      describe_job(inflight[i]);
+    end
     $display("TEST FAILED %s (%0d errors before the watchdog)", test_name, errors);
     $fatal(1, "watchdog");
   end

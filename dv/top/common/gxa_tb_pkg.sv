@@ -58,42 +58,44 @@ package gxa_tb_pkg;
   } fault_t;
 
   class gxa_job;
-    desc_t                  d;
+    desc_t d;
 
     // generation
-    int unsigned            table_chunks;  // chunks laid out in the table
-    int unsigned            nbr_index                                                      [ $];
-    logic            [31:0] nbr_bias                                                       [ $];
-    real                    query_amp;
-    real                    key_amp;
-    real                    value_amp;
-    real                    scale;
-    int unsigned            nan_rows;  // rows given a non-finite element
-    int unsigned            corrupt;  // descriptor check to break, 0 for none
-    longint unsigned        share_table;  // table base of another job, 0 for own
-    longint unsigned        share_queries;  // query base of another job, 0 for own
-    int unsigned            out_offset;  // beats between the region start and the output
+    int unsigned table_chunks;  // chunks laid out in the table
+    int unsigned nbr_index[$];
+    logic [31:0] nbr_bias[$];
+    real query_amp;
+    real key_amp;
+    real value_amp;
+    real scale;
+    int unsigned nan_rows;  // rows given a non-finite element
+    int unsigned corrupt;  // descriptor check to break, 0 for none
+    longint unsigned share_table;  // table base of another job, 0 for own
+    longint unsigned share_queries;  // query base of another job, 0 for own
+    int unsigned out_offset;  // beats between the region start and the output
 
     // placement
-    bit                     placed;
-    longint unsigned        region_lo;
-    longint unsigned        region_hi;
-    longint unsigned        desc_addr;
-    logic            [31:0] desc_image                                                     [32];
-    fault_t                 faults                                                         [ $];
+    bit placed;
+    longint unsigned region_lo;
+    longint unsigned region_hi;
+    longint unsigned desc_addr;
+    logic [31:0] desc_image[32];
+    fault_t faults[$];
+    string notes[$];  // placed non-finite elements
 
     // progress
-    int unsigned            seq;
-    int unsigned            ring_index;
-    longint unsigned        post_cycle;
-    longint unsigned        record_cycle;
-    bit                     abort_sent;
-    bit                     abort_hit;
-    int unsigned            abort_after;  // cycles after the doorbell, 0 for none
-    bit                     abort_when_full;  // abort once both ports have every ID in use
-    bit                     keep_output;  // keep the output words for a later comparison
-    logic            [31:0] output_words                                                   [ $];
-    string                  name;
+    int unsigned seq;
+    int unsigned ring_index;
+    longint unsigned post_cycle;
+    longint unsigned record_cycle;
+    bit abort_sent;
+    bit abort_hit;
+    logic [31:0] abort_cur_seq;  // CUR_SEQ read right after the abort
+    int unsigned abort_after;  // cycles after the doorbell, 0 for none
+    bit abort_when_full;  // abort once both ports have every ID in use
+    bit keep_output;  // keep the output words for a later comparison
+    logic [31:0] output_words[$];
+    string name;
 
     function new(string name = "job");
       this.name = name;

@@ -22,23 +22,40 @@ module tb_top_faults;
     if (chance(PoisonPpm)) add_fault(job, base + 64 * longint'(b), 64, FaultPoison);
   endfunction
 
-  // Poisons beats of the queries, the list and every row the job reads.
+  // Poisons beats of the queries, the list, the INT8 scale vectors and every
+  // row the job reads.
   function automatic void sprinkle_poison(gxa_job job);
     int unsigned row_beats = (job.footprint() + 63) / 64;
+    int unsigned scale_beats = (4 * job.d.chunk_len + 63) / 64;
     if (job.d.mode == ModeAttention)
       poison_beats(job, job.d.query_base,
                    job.d.head_count * job.d.query_count * job.d.head_dim * 2 / 64);
     poison_beats(job, job.d.nbr_base, (job.d.nbr_count + 7) / 8);
     for (int n = 0; n < job.d.nbr_count; n++) begin
       if (job.nbr_index[n] >= job.table_chunks) continue;
-      for (int h = 0; h < job.d.head_count; h++)
-      for (int r = 0; r < job.d.chunk_len; r++) begin
-        if (job.d.mode == ModeAttention)
-          poison_beats(job, row_addr(job, job.nbr_index[n], h, r, 0), row_beats);
-        poison_beats(job, row_addr(job, job.nbr_index[n], h, r, 1), row_beats);
+      for (int h = 0; h < job.d.head_count; h++) begin
+        if (job.d.kv_fmt == KvInt8) begin
+          if (job.d.mode == ModeAttention)
+            poison_beats(job, row_addr(job, job.nbr_index[n], h, 0, 0) + job.d.kscale_offset,
+                         scale_beats);
+          poison_beats(job, row_addr(job, job.nbr_index[n], h, 0, 0) + job.d.vscale_offset,
+                       scale_beats);
+        end
+        for (int r = 0; r < job.d.chunk_len; r++) begin
+          if (job.d.mode == ModeAttention)
+            poison_beats(job, row_addr(job, job.nbr_index[n], h, r, 0), row_beats);
+          poison_beats(job, row_addr(job, job.nbr_index[n], h, r, 1), row_beats);
+        end
       end
     end
   endfunction
+
+  // Job i takes ring slot i, because every job is posted in order.
+  function automatic void poison_descriptor(gxa_job job, int unsigned index);
+    poison_beats(job, JobRingBase + 128 * longint'(index % job_size()), 2);
+  endfunction
+
+  int unsigned abort_hits = 0;
 
   initial begin
     gxa_job jobs[$];
@@ -83,16 +100,20 @@ module tb_top_faults;
       if (i inside {abort_jobs}) job.abort_after = $urandom_range(600, 1);
       layout_job(job);
       if (job.corrupt == 0) sprinkle_poison(job);
+      poison_descriptor(job, i);
       jobs.push_back(job);
       if (jobs.size() == 4 || i == Jobs - 1) begin
         run_jobs(jobs);
+        foreach (jobs[j]) if (jobs[j].abort_hit) abort_hits++;
         jobs.delete();
       end
       if (i % 200 == 199) $display("cycle %0d: %0d jobs checked, %0d errors", cycle, i + 1, errors);
     end
 
     final_checks();
-    report_accuracy(1'b0);
+    report_statuses();
+    $display("%0d aborts sent, %0d named a live job", Aborts, abort_hits);
+    report_accuracy(1'b1);
     finish_test();
   end
 endmodule

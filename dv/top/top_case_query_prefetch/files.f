@@ -1,0 +1,2 @@
+-f dv/top/common/common.f
+dv/top/top_case_query_prefetch/tb_top_case_query_prefetch.sv
