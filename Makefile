@@ -39,7 +39,9 @@ UNIT_TESTS := fifo \
   value_acc_reduced normalizer_reduced \
   top_smoke read_port
 TOP_TESTS := top_single top_shapes top_back_to_back top_malformed top_masking top_corners \
-  top_random top_reset top_util top_tiling
+  top_random top_reset top_util top_tiling top_timeout top_write_error top_stray \
+  top_pooled_masked top_abort_states top_cpl_full top_irq top_case_query_drain \
+  top_case_query_prefetch top_case_abort_running top_case_timeout_head
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=
 
@@ -50,7 +52,7 @@ $(BUILD)/test/top_random.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_top
 MODEL_TESTS := crosscheck
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 
-.PHONY: all lint elab test model formal synth clean tools-check crosscheck mutants coverage
+.PHONY: all lint elab test model formal synth clean tools-check crosscheck mutants coverage faults
 
 all: lint elab test
 
@@ -164,6 +166,13 @@ pnr-%:
 	tools/eqcheck.sh $* $(BUILD)/eq/$* $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
 	  $(BUILD)/syn/$*/stages $(SYNTH_DEFINES) $(BUILD)/syn/$*/sources.f
 	tools/gatesim.sh $* $(BUILD)/syn/$*/$*.v $(BUILD)/gate/$*
+
+# FAULT RUN: 2,000 jobs with the required fault rates, outside CI
+faults:
+	@mkdir -p $(BUILD)/test
+	@rm -f $(BUILD)/test/top_faults.status
+	@$(MAKE) --no-print-directory TEST_TIMEOUT=3600 $(BUILD)/test/top_faults.status || true
+	@dv/summarize.sh $(BUILD)/test top_faults ""
 
 # MUTANTS: every row of the table on a copy of HEAD; fails on an unwaived
 # survivor or an undecided row
