@@ -215,6 +215,14 @@ The score array starts a tile only once both halves of it have landed, so a
 value row's mask is final before any group scores the tile. The value
 accumulator starts a tile once its value half has landed.
 
+Each buffer of a half also carries a fill generation bit (``fill_gen[b]``),
+which flips each time a fill becomes current. The score array can run two or
+more phases ahead of the value accumulator, and in pooled modes it releases no
+half of its own, so ``landed[b]`` alone may still describe the previous fill
+of that buffer. The score array therefore expects a generation for each buffer
+and half, flips its expectation after the last group of each tile on that
+buffer, and starts a tile only when landed and generation agree.
+
 Compute tickets
 ---------------
 
@@ -244,6 +252,41 @@ masks with zero scores, the softmax sends p = 1 for each unmasked token, and
 the running sum is the count of unmasked rows for mean, and 1.0 (0 when no row
 was unmasked) for sum and max.
 
+RAMs
+----
+
+Every array over 4,096 bits sits behind ``gxa_ram_1rw`` or ``gxa_ram_1r1w``,
+which map to the ASAP7 macros when ``GXA_ASAP7_MACROS`` is defined.
+
+.. list-table::
+   :header-rows: 1
+
+   * - buffer
+     - organization
+     - macros
+   * - tile buffer
+     - 2 halves x 2 buffers x 8 banks of 64 x 256 bits
+     - 32 x fakeram7_64x256
+   * - query buffer
+     - 4 banks of 64 x 512 bits, bank = group mod 4
+     - 8 x fakeram7_64x256
+   * - accumulator
+     - 256 x 1,024 bits, one port, alternating read and write
+     - 4 x fakeram7_256x256
+   * - softmax score banks
+     - 3 banks of 64 x 256 bits (three keep the exp stream at one token a
+       cycle)
+     - 3 x fakeram7_64x256
+   * - reorder buffer, each port
+     - 256 x 512 bits, one read and one write port
+     - 16 x fakeregfile_128x64
+   * - INT8 scale buffer, each dequant
+     - 64 x 512 bits
+     - 2 x fakeram7_64x256
+   * - write master beat buffer
+     - 128 x 512 bits, one read and one write port
+     - 8 x fakeregfile_128x64
+
 Result of a job
 ---------------
 
@@ -260,9 +303,8 @@ and posts it to the completion queue.
        entry counts once per head)
    * - score array
      - masked row count, neighbors masked by INT8 scales (once per neighbor and
-       head), per-head no-context mask
-   * - dequant (both)
-     - a non-finite element passed on under the NaN policy
+       head), per-head no-context mask, and ``nonfinite_used``: a token that
+       neither half masks has a non-finite key or value element (NaN policy 1)
    * - query buffer
      - a query beat with an error or poison (ends the job as
        QUERY_READ_ERROR)
