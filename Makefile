@@ -167,6 +167,10 @@ pnr-%:
 	  $(BUILD)/syn/$*/stages $(SYNTH_DEFINES) $(BUILD)/syn/$*/sources.f
 	tools/gatesim.sh $* $(BUILD)/syn/$*/$*.v $(BUILD)/gate/$*
 
+# COVERAGE in Verilator, outside CI until the top-level testbench builds in time
+coverage:
+	BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/coverage.sh $(UNIT_TESTS)
+
 # FAULT RUN: 2,000 jobs with the required fault rates, outside CI
 faults:
 	@mkdir -p $(BUILD)/test
