@@ -14,7 +14,7 @@ ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
 RTL_LIST := rtl/gxa.f
 ASSERT_LIST := rtl/assert.f
 
-# units linted and elaborated on their own until the top level runs
+# modules linted and elaborated on their own, and the top level
 UNIT_TOPS := gxa_fifo gxa_skid \
   gxa_sum_tree gxa_exp2 gxa_score_array gxa_softmax \
   gxa_csr gxa_irq gxa_ring_ctrl gxa_completion gxa_desc_fetch gxa_desc_check gxa_write_master \
