@@ -1,4 +1,5 @@
 -f rtl/common.f
--f rtl/assert.f
+rtl/assert/gxa_handshake_chk.sv
+rtl/assert/gxa_beat_demux_chk.sv
 -f rtl/seq.f
 dv/unit/beat_demux/tb_beat_demux.sv

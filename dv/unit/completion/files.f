@@ -1,5 +1,4 @@
 -f rtl/common.f
--f rtl/assert.f
 -f rtl/ctrl.f
 rtl/assert/gxa_completion_chk.sv
 rtl/assert/gxa_completion_order_chk.sv

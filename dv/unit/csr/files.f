@@ -1,5 +1,4 @@
 -f rtl/common.f
--f rtl/assert.f
 -f rtl/ctrl.f
 rtl/assert/gxa_csr_chk.sv
 dv/unit/csr/tb_csr.sv

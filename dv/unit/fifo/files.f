@@ -1,3 +1,4 @@
 -f rtl/common.f
--f rtl/assert.f
+rtl/assert/gxa_handshake_chk.sv
+rtl/assert/gxa_fifo_chk.sv
 dv/unit/fifo/tb_fifo.sv

@@ -1,5 +1,5 @@
 -f rtl/common.f
--f rtl/assert.f
+rtl/assert/gxa_handshake_chk.sv
 -f rtl/acc.f
 rtl/assert/gxa_normalizer_chk.sv
 dv/unit/normalizer/tb_normalizer.sv

@@ -1,6 +1,6 @@
 +define+GXA_REDUCED
 -f rtl/common.f
--f rtl/assert.f
+rtl/assert/gxa_handshake_chk.sv
 -f rtl/acc.f
 rtl/assert/gxa_normalizer_chk.sv
 dv/unit/normalizer/tb_normalizer.sv

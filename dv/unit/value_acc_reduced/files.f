@@ -1,6 +1,6 @@
 +define+GXA_REDUCED
 -f rtl/common.f
--f rtl/assert.f
+rtl/assert/gxa_fifo_chk.sv
 -f rtl/acc.f
 rtl/assert/gxa_value_acc_chk.sv
 dv/unit/value_acc/tb_value_acc.sv
