@@ -169,7 +169,7 @@ pnr-%:
 
 # COVERAGE in Verilator, outside CI until the top-level testbench builds in time
 coverage:
-	BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/coverage.sh $(UNIT_TESTS)
+	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/coverage.sh
 
 # FAULT RUN: 2,000 jobs with the required fault rates, outside CI
 faults:

@@ -1,0 +1,211 @@
+Test plan
+=========
+
+The engine is verified at two levels. Unit tests drive one unit, or a short
+chain of units, against a behavioral or real-valued model of its neighbors.
+Top-level tests drive ``gxa_top`` through its ports with the AXI memory model
+and check every record, output and counter against the reference model over
+DPI. Every test is self-checking, runs on a fixed seed and has a cycle
+watchdog. ``make test`` runs them in the simulator.
+
+Coverage is measured by ``make coverage``, which runs the same testbenches in
+Verilator (``dv/coverage.sh``), merges their line and branch data and reports
+each file under rtl/ except the bound checkers. The target is 90% of lines and
+90% of branches over the whole RTL. Tests in KNOWN_FAIL are left out of the
+figures and named in the output. A build or run failure, a design file that no
+test elaborates, a total below target or a cover point that is never hit fails
+the target.
+
+Features and tests
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - feature
+     - unit tests
+     - top-level tests
+   * - register map, AXI4-Lite access, counters
+     - csr
+     - top_single, top_reset
+   * - rings, doorbells, record order and phase
+     - completion, desc_fetch
+     - top_back_to_back, top_random
+   * - completion ring full
+     - completion
+     - top_cpl_full
+   * - interrupt
+     - completion
+     - top_irq
+   * - descriptor checks and descriptor read errors
+     - desc_check, desc_fetch
+     - top_malformed
+   * - neighbor list, index bound, bias and list errors
+     - gather
+     - top_masking, top_corners
+   * - read ports: reorder, IDs, timeout, stray beats, drain
+     - read_port
+     - top_timeout, top_stray, top_corners
+   * - port 0 request merge and beat routing
+     - beat_demux
+     - every top-level test
+   * - abort of running and waiting jobs
+     - completion, sequencer
+     - top_abort_states, top_case_abort_running
+   * - query load and query read errors
+     - query_buf
+     - top_case_query_drain, top_case_query_prefetch
+   * - BF16, FP8 and INT8 rows, NaN policy, scale checks
+     - dequant
+     - top_back_to_back, top_faults, top_stray
+   * - tile buffer fills, landing and release
+     - tile_buf, score_tile
+     - top_tiling
+   * - scores, sum tree and query flags
+     - sum_tree, score_array, score_flags
+     - top_single, top_shapes
+   * - online softmax and exp2
+     - exp2, softmax, score_flags
+     - top_corners, top_tiling
+   * - pooled sum, mean and max
+     - softmax_pool, value_lane, value_acc
+     - top_pooled_masked, top_masking
+   * - value accumulation and FP32 arithmetic
+     - fp32_arith, value_lane, value_acc
+     - top_shapes
+   * - normalization and output formats
+     - recip, normalizer
+     - top_shapes
+   * - output bound, write errors, record writes
+     - write_master
+     - top_write_error
+   * - reset in mid-traffic
+     -
+     - top_reset
+   * - random faults against the reference model
+     -
+     - top_faults, top_random
+   * - multiply-accumulate utilization
+     -
+     - top_util
+   * - reduced build
+     - value_acc_reduced, normalizer_reduced
+     -
+   * - reference model and memory model
+     - ref_model, axi_mem (and the ``crosscheck`` test)
+     -
+
+Cover points
+------------
+
+Each cover point is a ``cover property`` in the checkers of
+rtl/assert/gxa_cover_points.sv, bound into the unit that sees the event.
+Verilator counts them with ``--coverage-user``, and the coverage run prints the
+hit count of each, summed over every bound instance and every test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - unit
+     - event
+   * - cp_port_full
+     - read port
+     - all 64 reorder slots hold a burst
+   * - cp_drop_port_full
+     - read port
+     - a job slot is dropped while all 64 slots hold a burst
+   * - cp_abort_ports_full
+     - top level
+     - the running job is flushed by an abort while both ports hold 64 bursts
+   * - cp_error_last_beat
+     - read port
+     - SLVERR, DECERR or poison on the last beat of a burst of 2 to 4 beats
+   * - cp_timeout_all_held
+     - read port
+     - a waiting request times out while every ID is held for a late response
+   * - cp_late_beat_held
+     - read port
+     - a late beat arrives on a held ID
+   * - cp_stray_beat
+     - read port
+     - a beat arrives on an ID with no burst outstanding
+   * - cp_cpl_ring_full
+     - completion
+     - a decided record waits for room in the completion ring
+   * - cp_cpl_ring_and_queue_full
+     - completion
+     - the ring is full while all 4 queue places are taken
+   * - cp_status_ok to cp_status_desc_read_error
+     - completion
+     - a record is written with each of the 10 status codes (one point each)
+   * - cp_abort_running
+     - sequencer
+     - an abort ends the running job
+   * - cp_abort_before_start
+     - sequencer
+     - a fetched job named by an abort is completed without starting
+   * - cp_timeout_running
+     - sequencer
+     - a read timeout ends the running job
+   * - cp_abort_timeout_tie
+     - sequencer
+     - an abort and a timeout end the running job in the same cycle
+   * - cp_empty_stream
+     - sequencer
+     - every neighbor of a job is masked as a whole (zero-token stream)
+   * - cp_index_at_bound
+     - gather
+     - a listed neighbor index equals the table bound
+   * - cp_fp8_e4m3_nan
+     - dequant
+     - an E4M3 row beat holds the NaN code S.1111.111
+   * - cp_fp8_e5m2_nan
+     - dequant
+     - an E5M2 row beat holds a NaN code
+   * - cp_fp8_e5m2_inf
+     - dequant
+     - an E5M2 row beat holds an infinity
+   * - cp_nonfinite_passed
+     - dequant
+     - a row with a non-finite element is kept under NaN policy 1
+   * - cp_int8_zero_scale
+     - dequant (scale buffer)
+     - an INT8 scale vector holds ±0 for a row within the chunk length
+   * - cp_rescale_every_tile
+     - softmax
+     - query lane 0 of a group raises its running max on every tile of a head
+       of at least 3 tiles
+   * - cp_rescale_flush
+     - softmax
+     - the running max rises by 256 or more in log2 units, so the old sum is
+       dropped (one score far above the rest)
+   * - cp_pooled_max_negative
+     - value accumulator
+     - pooled max drains a finite negative element, a column whose every
+       unmasked value is negative
+   * - cp_dropped_write
+     - write master
+     - an output beat outside the output buffer is dropped
+
+A cover point that no test reaches is reported as unmet and fails the target.
+The run also names a point that no build elaborated, which is the case for
+cp_abort_ports_full while only unit tests run.
+
+Exclusions
+----------
+
+Lines and branches that no legal stimulus can reach are listed in
+dv/coverage_exclusions.tsv, one row a file and line or line range, each with
+its reason. Typical rows are the ``default`` arm of a case over every value of
+its selector and an arm that depends on a parameter of the other build. The
+run prints how many lines and branches were excluded, and lists an excluded
+line that a test did reach, because its reason no longer holds.
+
+Limits of the measurement
+-------------------------
+
+Verilator 5.052 drops the count of a function arm that ends in ``return``
+before the end of the function, so such lines and their branches are reported
+as missed even when a test runs them. We do not exclude them. A function
+written with one ``return`` at its end is counted correctly.
