@@ -21,7 +21,7 @@ UNIT_TOPS := gxa_fifo gxa_skid \
   gxa_gather gxa_query_buf \
   gxa_fp32_add gxa_fp32_mul gxa_value_lane gxa_value_acc gxa_recip gxa_normalizer \
   gxa_req_arb gxa_beat_demux gxa_sequencer \
-  gxa_dequant_unit gxa_dequant gxa_scale_buf gxa_tile_buf gxa_tile_half \
+  gxa_dequant gxa_scale_buf gxa_tile_buf gxa_tile_half \
   gxa_read_port \
   gxa_top
 

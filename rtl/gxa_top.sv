@@ -108,6 +108,8 @@ module gxa_top
 
   gxa_fill_if key_fill ();
   gxa_fill_if value_fill ();
+  gxa_tile_wr_if key_wr ();
+  gxa_tile_wr_if value_wr ();
   gxa_query_rd_if query_rd ();
   gxa_tile_rd_if key_rd ();
   gxa_tile_rd_if value_side_rd ();
@@ -575,78 +577,56 @@ module gxa_top
   // ---------------------------------------------------------------------------
   // DEQUANTIZE AND TILE BUFFER
   // ---------------------------------------------------------------------------
-  gxa_dequant_unit u_dequant (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .job_desc                 (job_desc),
-      .job_slot                 (job_slot),
-      .job_start                (job_start),
-      .flush                    (flush),
-      .idle                     (dequant_idle),
-      .key_beat_valid           (port0_clients[3].valid),
-      .key_beat_ready           (port0_clients[3].ready),
-      .key_beat                 (port0_clients[3].beat),
-      .key_fill_valid           (key_fill.valid),
-      .key_fill_ready           (key_fill.ready),
-      .key_fill_buf             (key_fill.buf_sel),
-      .key_fill_tokens          (key_fill.tokens),
-      .key_fill_slot            (key_fill.slot),
-      .key_scale_release_valid  (scale_release_valid[0]),
-      .key_scale_release_entry  (scale_release_entry[0]),
-      .key_nonfinite_input      (dequant_nonfinite[0]),
-      .value_beat_valid         (port1_clients[1].valid),
-      .value_beat_ready         (port1_clients[1].ready),
-      .value_beat               (port1_clients[1].beat),
-      .value_fill_valid         (value_fill.valid),
-      .value_fill_ready         (value_fill.ready),
-      .value_fill_buf           (value_fill.buf_sel),
-      .value_fill_tokens        (value_fill.tokens),
-      .value_fill_slot          (value_fill.slot),
-      .value_scale_release_valid(scale_release_valid[1]),
-      .value_scale_release_entry(scale_release_entry[1]),
-      .value_nonfinite_input    (dequant_nonfinite[1]),
-      .key_rd_en                (key_rd.rd_en),
-      .key_rd_buf               (key_rd.rd_buf),
-      .key_rd_token             (key_rd.rd_token),
-      .key_rd_data              (key_rd.rd_data),
-      .key_rd_mask              (key_rd.rd_mask),
-      .key_rd_nbr_masked        (key_rd.rd_nbr_masked),
-      .key_rd_nonfinite         (key_rd.rd_nonfinite),
-      .key_rd_nbr               (key_rd.rd_nbr),
-      .key_rd_scale             (key_rd.rd_scale),
-      .key_release_en           (key_rd.release_en),
-      .key_release_buf          (key_rd.release_buf),
-      .key_release_token        (key_rd.release_token),
-      .key_landed               (key_rd.landed),
-      .key_fill_gen             (key_rd.fill_gen),
-      .value_side_rd_en         (value_side_rd.rd_en),
-      .value_side_rd_buf        (value_side_rd.rd_buf),
-      .value_side_rd_token      (value_side_rd.rd_token),
-      .value_side_rd_data       (value_side_rd.rd_data),
-      .value_side_rd_mask       (value_side_rd.rd_mask),
-      .value_side_rd_nbr_masked (value_side_rd.rd_nbr_masked),
-      .value_side_rd_nonfinite  (value_side_rd.rd_nonfinite),
-      .value_side_rd_nbr        (value_side_rd.rd_nbr),
-      .value_side_rd_scale      (value_side_rd.rd_scale),
-      .value_side_release_en    (value_side_rd.release_en),
-      .value_side_release_buf   (value_side_rd.release_buf),
-      .value_side_release_token (value_side_rd.release_token),
-      .value_side_landed        (value_side_rd.landed),
-      .value_side_fill_gen      (value_side_rd.fill_gen),
-      .value_rd_en              (value_rd.rd_en),
-      .value_rd_buf             (value_rd.rd_buf),
-      .value_rd_token           (value_rd.rd_token),
-      .value_rd_data            (value_rd.rd_data),
-      .value_rd_mask            (value_rd.rd_mask),
-      .value_rd_nbr_masked      (value_rd.rd_nbr_masked),
-      .value_rd_nonfinite       (value_rd.rd_nonfinite),
-      .value_rd_nbr             (value_rd.rd_nbr),
-      .value_rd_scale           (value_rd.rd_scale),
-      .value_release_en         (value_rd.release_en),
-      .value_release_buf        (value_rd.release_buf),
-      .value_release_token      (value_rd.release_token),
-      .value_landed             (value_rd.landed),
-      .value_fill_gen           (value_rd.fill_gen)
+  logic key_dequant_idle;
+  logic value_dequant_idle;
+
+  gxa_dequant #(
+      .IsValue(1'b0)
+  ) u_key_dequant (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_desc           (job_desc),
+      .job_slot           (job_slot),
+      .job_start          (job_start),
+      .flush              (flush),
+      .idle               (key_dequant_idle),
+      .beat_in            (port0_clients[3]),
+      .tile_wr            (key_wr),
+      .scale_release_valid(scale_release_valid[0]),
+      .scale_release_entry(scale_release_entry[0]),
+      .nonfinite_input    (dequant_nonfinite[0])
+  );
+
+  gxa_dequant #(
+      .IsValue(1'b1)
+  ) u_value_dequant (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .job_desc           (job_desc),
+      .job_slot           (job_slot),
+      .job_start          (job_start),
+      .flush              (flush),
+      .idle               (value_dequant_idle),
+      .beat_in            (port1_clients[1]),
+      .tile_wr            (value_wr),
+      .scale_release_valid(scale_release_valid[1]),
+      .scale_release_entry(scale_release_entry[1]),
+      .nonfinite_input    (dequant_nonfinite[1])
+  );
+
+  assign dequant_idle = key_dequant_idle && value_dequant_idle;
+
+  gxa_tile_buf u_tile_buf (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .fill_key     (key_fill),
+      .fill_value   (value_fill),
+      .wr_key       (key_wr),
+      .wr_value     (value_wr),
+      .rd_key       (key_rd),
+      .rd_value_side(value_side_rd),
+      .rd_value     (value_rd)
   );
 
   // ---------------------------------------------------------------------------
