@@ -12,8 +12,9 @@ ELAB_CHECK = gatesyn lint --rules chip --no-latches
 SYNTH = gatesyn
 SYNTH_LIBS_SLOW = $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_nldm*.lib*)
 
-# equivalence
+# equivalence: the tool, and the script that proves a routed netlist against its RTL
 EQUIV = eqcheck
+EQUIV_RUN = tools/eqcheck.sh
 
 # place and route binary handed to the layout flow
 PNR_EXE = /usr/local/bin/laypnr
