@@ -156,14 +156,14 @@ pnr-reduced-%:
 	tools/synth.sh $* $(BUILD)/syn-reduced/$* syn/gxa.sdc $(SYNTH_DEFINES),GXA_REDUCED $(RTL_LIST) || \
 	  test -f $(BUILD)/syn-reduced/$*/$*.v
 	tools/pnr.sh $* $(BUILD)/pnr-reduced/$* $(BUILD)/syn-reduced/$*/$*.v
-	tools/eqcheck.sh $* $(BUILD)/eq-reduced/$* $(BUILD)/pnr-reduced/$*/results/asap7/$*/base/6_final.v \
+	$(EQUIV_RUN) $* $(BUILD)/eq-reduced/$* $(BUILD)/pnr-reduced/$*/results/asap7/$*/base/6_final.v \
 	  $(BUILD)/syn-reduced/$*/stages $(SYNTH_DEFINES),GXA_REDUCED $(BUILD)/syn-reduced/$*/sources.f
 	tools/gatesim.sh $* $(BUILD)/syn-reduced/$*/$*.v $(BUILD)/gate-reduced/$*
 
 pnr-%:
 	tools/synth.sh $* $(BUILD)/syn/$* syn/gxa.sdc $(SYNTH_DEFINES) $(RTL_LIST) || test -f $(BUILD)/syn/$*/$*.v
 	tools/pnr.sh $* $(BUILD)/pnr/$* $(BUILD)/syn/$*/$*.v
-	tools/eqcheck.sh $* $(BUILD)/eq/$* $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
+	$(EQUIV_RUN) $* $(BUILD)/eq/$* $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
 	  $(BUILD)/syn/$*/stages $(SYNTH_DEFINES) $(BUILD)/syn/$*/sources.f
 	tools/gatesim.sh $* $(BUILD)/syn/$*/$*.v $(BUILD)/gate/$*
 
