@@ -1,7 +1,9 @@
 #!/usr/bin/env bash
 # Usage: draw.sh PASSPHRASE
-# Draws the mutant table once: 15 control and 15 datapath lines, each with the
+# Draws 15 control and 15 datapath lines of the committed RTL, each with the
 # first operator of the fixed list that applies to it. The passphrase seeds shuf.
+# With a table in place it only adds rows, on lines not yet in it, until each
+# kind holds 15 again, numbering them after the highest id.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -9,16 +11,15 @@ table=dv/mutants/mutants.tsv
 per_kind=15
 seed=${1:?usage: draw.sh PASSPHRASE}
 
-if [ -e "$table" ]; then
-  echo "$table exists and is drawn only once" >&2
-  exit 1
-fi
-
 work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 
+# Lines come from HEAD, the tree that run.sh mutates, not from the working tree.
+mkdir -p "$work/tree"
+git archive --format=tar HEAD rtl | tar -xf - -C "$work/tree"
+
 # candidate lines: RTL bodies, without the package, the interfaces and the checkers
-find rtl -name '*.sv' ! -path 'rtl/assert/*' ! -name 'gxa_pkg.sv' ! -name '*_if.sv' | sort |
+(cd "$work/tree" && find rtl -name '*.sv' ! -path 'rtl/assert/*' ! -name 'gxa_pkg.sv' ! -name '*_if.sv' | sort |
   while read -r file; do
     awk -v f="$file" '
       /^[[:space:]]*\/\// { next }
@@ -26,7 +27,7 @@ find rtl -name '*.sv' ! -path 'rtl/assert/*' ! -name 'gxa_pkg.sv' ! -name '*_if.
       /(assert|assume|cover) property/ { next }
       /[=?]|if \(|case|&&|\|\|/ { printf "%s\t%d\t%s\n", f, NR, $0 }
     ' "$file"
-  done > "$work/all"
+  done) > "$work/all"
 
 control='state|valid|ready|count|cnt|ptr|head|tail|index|idx|pending|busy|full|empty|done|last|credit|slot|seq|issue|grant|busy|start|flush'
 grep -P "\t.*($control)" "$work/all" > "$work/control" || true
@@ -40,6 +41,7 @@ shuf --random-source=<(random_source) "$work/control" > "$work/control.shuf"
 shuf --random-source=<(random_source) "$work/datapath" > "$work/datapath.shuf"
 
 python3 - "$work" "$per_kind" "$table" <<'PY'
+import os
 import re
 import sys
 
@@ -141,16 +143,26 @@ operators = [
     ("stuck handshake", stuck_handshake),
 ]
 
+# rows already drawn stay as they are
+header = "# Deliberate test faults, each applied only to a copy of the tree by run.sh.\n"
+kept = []
+if os.path.exists(table):
+    with open(table) as old:
+        kept = [line.rstrip("\n").split("\t") for line in old
+                if not line.startswith("#") and not line.startswith("id\t") and line.strip()]
+drawn = {(row[3], row[6]) for row in kept}
+next_id = max((int(row[0][1:]) for row in kept), default=0) + 1
+
 rows = []
 for kind in ("control", "datapath"):
-    taken = 0
+    taken = sum(1 for row in kept if row[1] == kind)
     with open(f"{work}/{kind}.shuf") as lines:
         for number, line in enumerate(lines):
-            if taken == per_kind:
+            if taken >= per_kind:
                 break
             path, lineno, text = line.rstrip("\n").split("\t", 2)
             test = test_of(path)
-            if test is None:
+            if test is None or (path, text) in drawn:
                 continue
             # rotate the operator list so one operator does not take every line
             start = number % len(operators)
@@ -162,9 +174,11 @@ for kind in ("control", "datapath"):
                     break
 
 with open(table, "w") as out:
-    out.write("# Deliberate test faults, each applied only to a copy of the tree by run.sh.\n")
+    out.write(header)
     out.write("id\tkind\tunit\tfile\tline\toperator\told\tnew\ttest\n")
-    for i, (kind, unit, path, lineno, old, new, name, test) in enumerate(rows, 1):
+    for row in kept:
+        out.write("\t".join(row) + "\n")
+    for i, (kind, unit, path, lineno, old, new, name, test) in enumerate(rows, next_id):
         out.write(f"m{i:02d}\t{kind}\t{unit}\t{path}\t{lineno}\t{name}\t{old}\t{new}\t{test}\n")
-print(f"{len(rows)} rows written to {table}")
+print(f"{len(rows)} rows added to {table}, {len(kept) + len(rows)} in all")
 PY
