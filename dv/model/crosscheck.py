@@ -23,6 +23,9 @@ SLVERR, DECERR, POISON, UNANSWERED, WRITE_SLVERR, WRITE_DECERR = 1, 2, 3, 4, 5, 
 UNSURE_DETAIL, UNSURE_TIMEOUT, UNSURE_COUNTS, UNSURE_OUTPUT = 1, 2, 4, 8
 
 KV_DTYPES = {0: ml_dtypes.bfloat16, 1: ml_dtypes.float8_e4m3fn, 2: ml_dtypes.float8_e5m2, 3: np.int8}
+# exponent of the smallest normal, by key/value format (INT8 has no subnormals)
+KV_MIN_EXP = {0: -126, 1: -6, 2: -14}
+FP32_MIN_EXP = -126
 
 DESC_LAYOUT = "<QQQQQIIIIIIIIIII"
 DESC_FIELDS = ("query_base nbr_base table_base out_base out_size chunk_stride head_stride "
@@ -77,6 +80,14 @@ class Job:
                 out.write(f"fault {kind} {base:x} {size:x}\n")
             for addr in sorted(self.mem.beats):
                 out.write(f"beat {addr:x} {self.mem.beats[addr].hex()}\n")
+
+
+def flush(x, min_exp):
+    """Subnormal inputs enter the arithmetic as zero of the same sign."""
+    x = np.array(x, dtype=np.float64)
+    tiny = np.isfinite(x) & (x != 0) & (np.abs(x) < 2.0**min_exp)
+    x[tiny] = np.copysign(0.0, x[tiny])
+    return x
 
 
 def detail_of(fault):
@@ -179,6 +190,7 @@ def numpy_model(job):
     whole = list_bad | (index >= d["table_bound"])
     if d["bias_en"]:
         whole |= ~np.isfinite(bias)
+        bias = flush(bias, FP32_MIN_EXP)
     else:
         bias = np.zeros(N)
     nbr_count = int(whole.sum()) * H
@@ -193,6 +205,7 @@ def numpy_model(job):
         qbytes = job.mem.read(d["query_base"], H * Q * D * 2)
         query = np.frombuffer(qbytes, dtype=ml_dtypes.bfloat16).astype(np.float64).reshape(H, Q, D)
         qflag = ~np.isfinite(query).all(axis=2)
+        query = flush(query, FP32_MIN_EXP)
         for h in range(H):
             for q in range(Q):
                 bad = scan(d["query_base"] + (h * Q + q) * D * 2, D * 2, "q")
@@ -204,14 +217,16 @@ def numpy_model(job):
         bad = bool(scan(addr, 4 * count, port))
         bits = np.frombuffer(job.mem.read(addr, 4 * count), dtype="<u4")
         values = bits.view(np.float32).astype(np.float64)
-        return values, bad or bool((~np.isfinite(values) | (values == 0)).any())
+        bad = bad or bool((~np.isfinite(values) | (values == 0)).any())
+        return flush(values, FP32_MIN_EXP), bad
 
     def row_values(addr):
-        return np.frombuffer(job.mem.read(addr, row_bytes), dtype=kv_dtype).astype(np.float64)
+        values = np.frombuffer(job.mem.read(addr, row_bytes), dtype=kv_dtype).astype(np.float64)
+        return flush(values, KV_MIN_EXP[d["kv"]]) if d["kv"] in KV_MIN_EXP else values
 
     values = np.zeros((H, rows_out, D))
     nctx = 0
-    score_scale = f32(d["score_scale"])
+    score_scale = float(flush([f32(d["score_scale"])], FP32_MIN_EXP)[0])
     for h in range(H):
         keys, vals, kscales, biases = [], [], [], []
         for n in range(N):
@@ -357,8 +372,35 @@ def nan_code(rng, kv):
     return bytes([rng.choice([0x7C, 0xFC, 0x7D, 0xFF])])
 
 
-def make_job(rng, number):
+def subnormal_codes(sub, kv, count):
+    """Subnormal BF16 or FP8 codes with random signs, as bytes."""
+    sign = sub.integers(0, 2, count)
+    if kv == 0:
+        return (sign << 15 | sub.integers(1, 0x80, count)).astype("<u2").tobytes()
+    mantissa = 8 if kv == 1 else 4
+    return (sign << 7 | sub.integers(1, mantissa, count)).astype(np.uint8).tobytes()
+
+
+def subnormal_fp32(sub, count):
+    sign = sub.integers(0, 2, count).astype(np.uint32)
+    return (sign << 31 | sub.integers(1, 1 << 23, count).astype(np.uint32)).view(np.float32)
+
+
+def put_subnormals(sub, data, kv, elements, whole):
+    """Overwrites some elements of a row, or all of them, with subnormal codes."""
+    width = 2 if kv == 0 else 1
+    count = elements if whole else int(sub.integers(1, elements + 1))
+    spots = sub.choice(elements, count, replace=False)
+    codes = subnormal_codes(sub, kv, count)
+    for i, spot in enumerate(spots):
+        data[spot * width:(spot + 1) * width] = codes[i * width:(i + 1) * width]
+
+
+def make_job(rng, number, sub):
     job = Job()
+    # Subnormal inputs come from their own stream, so every other draw of a
+    # job stays as it was.
+    subnormal = sub.random() < 0.25
     job.reduced = rng.random() < 0.1
     limits = REDUCED if job.reduced else FULL
     mode = int(rng.choice(4, p=[0.6, 0.14, 0.13, 0.13]))
@@ -409,6 +451,9 @@ def make_job(rng, number):
     for n in range(neighbors):
         if bias_en and rng.random() < 0.03:
             bias[n] = np.float32(rng.choice([np.nan, np.inf]))
+    if subnormal and sub.random() < 0.5:
+        spots = sub.choice(neighbors, int(sub.integers(1, neighbors + 1)), replace=False)
+        bias[spots] = subnormal_fp32(sub, len(spots))
 
     # table rows of the chunks in use
     for c in sorted({int(i) for i in index if i < bound}):
@@ -424,6 +469,8 @@ def make_job(rng, number):
                         code = nan_code(rng, kv)
                         pos = int(rng.integers(0, dim)) * len(code)
                         data[pos:pos + len(code)] = code
+                    if subnormal and kv != 3 and sub.random() < 0.3:
+                        put_subnormals(sub, data, kv, dim, sub.random() < 0.3)
                     job.mem.write(target, data)
                     if rng.random() < 0.01:
                         job.fault(int(rng.choice([SLVERR, DECERR, POISON])), target)
@@ -432,6 +479,9 @@ def make_job(rng, number):
                     sc = (rng.uniform(0.01, 0.25, chunk) * rng.choice([1, -1], chunk)).astype(np.float32)
                     if rng.random() < 0.03:
                         sc[int(rng.integers(0, chunk))] = np.float32(rng.choice([0.0, -0.0, np.nan, np.inf]))
+                    if subnormal and sub.random() < 0.3:
+                        spots = sub.choice(chunk, int(sub.integers(1, chunk + 1)), replace=False)
+                        sc[spots] = subnormal_fp32(sub, len(spots))
                     job.mem.write(base + off, sc.tobytes())
                     if rng.random() < 0.02:
                         job.fault(int(rng.choice([SLVERR, POISON])), base + off)
@@ -441,7 +491,10 @@ def make_job(rng, number):
         qv = rng.normal(0.0, 1.0, (heads, queries, dim))
         if rng.random() < 0.03:
             qv[rng.integers(0, heads), rng.integers(0, queries), rng.integers(0, dim)] = np.inf
-        job.mem.write(query_base, bf16_bytes(qv))
+        qbytes = bytearray(bf16_bytes(qv))
+        if subnormal and sub.random() < 0.5:
+            put_subnormals(sub, qbytes, 0, heads * queries * dim, sub.random() < 0.2)
+        job.mem.write(query_base, qbytes)
         if rng.random() < 0.03:
             job.fault(int(rng.choice([SLVERR, DECERR, POISON])),
                       query_base + 64 * int(rng.integers(0, heads * queries * dim * 2 // 64)))
@@ -461,6 +514,8 @@ def make_job(rng, number):
                   kscale_offset=kscale_offset, vscale_offset=vscale_offset,
                   score_scale=int(np.float32(scale_value).view(np.uint32)), table_bound=bound,
                   tag=number, shape=shape, format=fmt)
+    if subnormal and sub.random() < 0.1:
+        fields["score_scale"] = int(subnormal_fp32(sub, 1).view(np.uint32)[0])
 
     # one malformed field in about one job of eight
     if rng.random() < 0.12:
@@ -560,7 +615,12 @@ def compare(job, c, py):
         nan_match = np.isnan(cv) == np.isnan(pv)
         if not nan_match.all():
             problems.append(f"NaN pattern differs at {int(np.argmin(nan_match))}")
-        finite = ~np.isnan(cv) & ~np.isnan(pv)
+        infinite = np.isinf(cv) | np.isinf(pv)
+        if (cv[infinite] != pv[infinite]).any():
+            problems.append(f"infinities differ at {int(np.argmax(infinite & (cv != pv)))}")
+        # An infinite element would make the tolerance infinite, so it is
+        # compared on its own above.
+        finite = np.isfinite(cv) & np.isfinite(pv)
         scale = max(1e-300, float(np.max(np.abs(pv[finite]), initial=0.0)))
         err = np.abs(cv[finite] - pv[finite])
         if err.size and err.max() > 1e-9 * scale:
@@ -634,6 +694,7 @@ def main():
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
+    sub = np.random.default_rng([args.seed, 1])
     os.makedirs(args.cases, exist_ok=True)
     failures = conversion_check(args.cli, rng)
     for problem in failures[:10]:
@@ -641,7 +702,7 @@ def main():
     statuses = {}
     failed_jobs = 0
     for number in range(args.jobs):
-        job = make_job(rng, number)
+        job = make_job(rng, number, sub)
         path = os.path.join(args.cases, f"job_{number:04d}.txt")
         job.write_case(path, number)
         py = numpy_model(job)

@@ -177,8 +177,8 @@ static int read_detail(beat_fault_t f) {
 }
 
 // FORMAT CONVERSIONS
-// Subnormal BF16, FP8 and FP32 inputs keep their value. Nothing in the
-// interface asks for a flush, so none is modelled.
+// The conversions give the exact value of a code, subnormals included. Inputs
+// pass through the flush below before they enter the arithmetic.
 static double bits_to_float(uint32_t bits) {
   float f;
   memcpy(&f, &bits, 4);
@@ -210,6 +210,20 @@ double gxa_ref_fp8_to_double(uint32_t bits, int e5m2) {
 }
 
 static double int8_to_double(uint32_t bits) { return (double)(int8_t)(uint8_t)bits; }
+
+// SUBNORMAL FLUSH, to zero of the same sign below the format's smallest normal
+static double flush(double x, int min_exp) {
+  if (isfinite(x) && x != 0.0 && fabs(x) < ldexp(1.0, min_exp)) return copysign(0.0, x);
+  return x;
+}
+
+static double input_fp32(uint32_t bits) { return flush(gxa_ref_fp32_to_double(bits), -126); }
+
+static double input_bf16(uint32_t bits) { return flush(gxa_ref_bf16_to_double(bits), -126); }
+
+static double input_fp8(uint32_t bits, int e5m2) {
+  return flush(gxa_ref_fp8_to_double(bits, e5m2), e5m2 ? -14 : -6);
+}
 
 static uint32_t float_bits(float f) {
   uint32_t bits;
@@ -416,24 +430,25 @@ static int maybe_read_unsure(uint64_t addr, uint32_t bytes) {
 static double element(const desc_t *d, uint64_t row_addr, int i) {
   switch (d->kv_fmt) {
     case GXA_KV_BF16:
-      return gxa_ref_bf16_to_double(mem_byte(row_addr + 2u * i) |
-                                    ((uint32_t)mem_byte(row_addr + 2u * i + 1) << 8));
+      return input_bf16(mem_byte(row_addr + 2u * i) |
+                        ((uint32_t)mem_byte(row_addr + 2u * i + 1) << 8));
     case GXA_KV_E4M3:
-      return gxa_ref_fp8_to_double(mem_byte(row_addr + i), 0);
+      return input_fp8(mem_byte(row_addr + i), 0);
     case GXA_KV_E5M2:
-      return gxa_ref_fp8_to_double(mem_byte(row_addr + i), 1);
+      return input_fp8(mem_byte(row_addr + i), 1);
     default:
       return int8_to_double(mem_byte(row_addr + i));
   }
 }
 
 // Reads one scale vector. Returns 1 when the neighbor must be masked. Only
-// +0 and -0 count as zero, so a subnormal scale is used as it is.
+// +0 and -0 count as zero, so a subnormal scale passes the check and is then
+// flushed to zero.
 static int scale_vector(flags_t *f, uint64_t addr, int chunk_len, int port, double *scale) {
   int bad = scan_beats(f, addr, 4u * (uint32_t)chunk_len, port, NULL);
   for (int r = 0; r < chunk_len; r++) {
     uint32_t bits = mem_u32(addr + 4u * (uint32_t)r);
-    scale[r] = gxa_ref_fp32_to_double(bits);
+    scale[r] = input_fp32(bits);
     if (!fp32_finite(bits) || (bits & 0x7fffffffu) == 0) bad = 1;
   }
   return bad;
@@ -606,7 +621,7 @@ int gxa_ref_run(uint64_t desc_addr, int aborted) {
       uint64_t entry = d->nbr_base + 8u * (uint64_t)e;
       nbr_index[e] = mem_u32(entry);
       uint32_t bias_bits = mem_u32(entry + 4);
-      nbr_bias[e] = d->bias_en ? gxa_ref_fp32_to_double(bias_bits) : 0.0;
+      nbr_bias[e] = d->bias_en ? input_fp32(bias_bits) : 0.0;
       nbr_masked[e] = bad || nbr_index[e] >= d->table_bound || (d->bias_en && !fp32_finite(bias_bits));
       if (nbr_masked[e]) res.masked_neighbors += (uint32_t)heads;
     }
@@ -631,8 +646,8 @@ int gxa_ref_run(uint64_t desc_addr, int aborted) {
         }
         qflag[h][q] = 0;
         for (int j = 0; j < dim; j++) {
-          double x = gxa_ref_bf16_to_double(mem_byte(addr + 2u * j) |
-                                            ((uint32_t)mem_byte(addr + 2u * j + 1) << 8));
+          double x = input_bf16(mem_byte(addr + 2u * j) |
+                                ((uint32_t)mem_byte(addr + 2u * j + 1) << 8));
           query[h][q][j] = x;
           if (!isfinite(x)) qflag[h][q] = 1;
         }
@@ -642,7 +657,7 @@ int gxa_ref_run(uint64_t desc_addr, int aborted) {
   }
 
   // heads
-  double score_scale = gxa_ref_fp32_to_double(d->score_scale);
+  double score_scale = input_fp32(d->score_scale);
   uint32_t rbytes = row_bytes(d);
   static double kscale[FULL_CHUNK_LEN];
   static double vscale[FULL_CHUNK_LEN];
