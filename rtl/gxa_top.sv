@@ -213,7 +213,6 @@ module gxa_top
   fp32_t [MaxNeighbors-1:0] nbr_bias;
   logic query_error;
   logic [7:0] query_error_detail;
-  logic [1:0] dequant_nonfinite;  // rows passed on, used or not
 
   // results of the compute units
   logic [31:0] masked_rows;
@@ -423,8 +422,7 @@ module gxa_top
       .scale_masked_nbrs(scale_masked_nbrs),
       .masked_rows(masked_rows),
       .no_context(no_context),
-      .key_nonfinite(nonfinite_used),
-      .value_nonfinite(1'b0),
+      .row_nonfinite(nonfinite_used),
       .query_nonfinite(query_nonfinite),
       .result_nonfinite(result_nonfinite),
       .query_error(query_error),
@@ -593,8 +591,7 @@ module gxa_top
       .beat_in            (port0_clients[3]),
       .tile_wr            (key_wr),
       .scale_release_valid(scale_release_valid[0]),
-      .scale_release_entry(scale_release_entry[0]),
-      .nonfinite_input    (dequant_nonfinite[0])
+      .scale_release_entry(scale_release_entry[0])
   );
 
   gxa_dequant #(
@@ -610,8 +607,7 @@ module gxa_top
       .beat_in            (port1_clients[1]),
       .tile_wr            (value_wr),
       .scale_release_valid(scale_release_valid[1]),
-      .scale_release_entry(scale_release_entry[1]),
-      .nonfinite_input    (dequant_nonfinite[1])
+      .scale_release_entry(scale_release_entry[1])
   );
 
   assign dequant_idle = key_dequant_idle && value_dequant_idle;
@@ -730,10 +726,5 @@ module gxa_top
   // the read ports report drain through slot_busy instead
   logic unused_port_idle;
   assign unused_port_idle = ^port_idle;
-
-  // Only the score array sees both halves of a token, so it alone decides
-  // whether a passed-on non-finite row was used.
-  logic unused_dequant_nonfinite;
-  assign unused_dequant_nonfinite = ^dequant_nonfinite;
 
 endmodule

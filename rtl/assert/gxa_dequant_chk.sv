@@ -1,4 +1,4 @@
-// Beat order, tile write handshake and job flag rules of gxa_dequant, bound into every instance.
+// Beat order, tile write handshake and NaN policy of gxa_dequant, bound into every instance.
 module gxa_dequant_chk
   import gxa_pkg::*;
 #(
@@ -24,7 +24,6 @@ module gxa_dequant_chk
     input logic                      scale_release_valid,
     input kv_fmt_e                   fmt,
     input logic                      nan_propagate,
-    input logic                      nonfinite_input,
     input logic                      idle
 );
 
@@ -94,10 +93,6 @@ module gxa_dequant_chk
       tile_valid && side_write && side_nonfinite |-> nan_propagate && !side_mask)
   else $error("non-finite row passed on without the NaN policy");
 
-  a_flag_policy :
-  assert property (@(posedge clk) disable iff (!rst_n) nonfinite_input |-> nan_propagate)
-  else $error("non-finite input flag without the NaN policy");
-
   a_flush_idle :
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> idle)
   else $error("dequant not idle after flush");
@@ -141,6 +136,5 @@ bind gxa_dequant gxa_dequant_chk #(
     .scale_release_valid(scale_release_valid),
     .fmt(cfg_fmt),
     .nan_propagate(cfg_nan_propagate),
-    .nonfinite_input(nonfinite_input),
     .idle(idle)
 );

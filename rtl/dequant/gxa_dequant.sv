@@ -20,9 +20,7 @@ module gxa_dequant
 
     // SCALE ENTRY RELEASE TO THE GATHER
     output logic              scale_release_valid,
-    output logic [EntryW-1:0] scale_release_entry,
-
-    output logic nonfinite_input  // a non-finite row was passed on this job
+    output logic [EntryW-1:0] scale_release_entry
 );
 
   localparam rd_client_e RowClient = IsValue ? ClientValue : ClientKey;
@@ -352,7 +350,7 @@ module gxa_dequant
   assign row_done = b_valid && b_move && b_last;
 
   // ---------------------------------------------------------------------------
-  // JOB FLAGS AND SCALE RELEASE
+  // SCALE RELEASE
   // ---------------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
@@ -364,11 +362,6 @@ module gxa_dequant
 
   always_ff @(posedge clk) begin
     if (row_done) scale_release_entry <= b_entry;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || job_start) nonfinite_input <= 1'b0;
-    else if (row_done && row_passed_nonfinite) nonfinite_input <= 1'b1;
   end
 
   assign idle = !a_valid && !b_valid;

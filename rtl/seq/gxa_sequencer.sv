@@ -38,8 +38,7 @@ module gxa_sequencer
     input logic [MaxHeads-1:0] no_context,
 
     // JOB FLAGS, each a pulse or a level cleared at job_start
-    input logic       key_nonfinite,
-    input logic       value_nonfinite,
+    input logic       row_nonfinite,  // unmasked token with a non-finite key or value
     input logic       query_nonfinite,
     input logic       result_nonfinite,
     input logic       query_error,
@@ -324,7 +323,7 @@ module gxa_sequencer
 
       // sticky job flags
       if (live) begin
-        if (key_nonfinite || value_nonfinite || query_nonfinite) input_nonfinite_q <= 1'b1;
+        if (row_nonfinite || query_nonfinite) input_nonfinite_q <= 1'b1;
         if (result_nonfinite) result_nonfinite_q <= 1'b1;
         if (writes_done) writes_done_q <= 1'b1;
         if (write_error && !write_error_q) begin

@@ -20,7 +20,6 @@ module dequant_agent
   logic idle;
   logic scale_release_valid;
   logic [EntryW-1:0] scale_release_entry;
-  logic nonfinite_input;
 
   gxa_rd_beat_if beat_if ();
   gxa_tile_wr_if tile_if ();
@@ -38,8 +37,7 @@ module dequant_agent
       .beat_in            (beat_if),
       .tile_wr            (tile_if),
       .scale_release_valid(scale_release_valid),
-      .scale_release_entry(scale_release_entry),
-      .nonfinite_input    (nonfinite_input)
+      .scale_release_entry(scale_release_entry)
   );
 
   // ---------------------------------------------------------------------------
@@ -132,7 +130,6 @@ module dequant_agent
   int unsigned                       masked_rows;
   int unsigned                       passed_nonfinite;
   int unsigned                       releases_seen;
-  bit                                job_nonfinite;  // expected nonfinite_input
   bit                                sink_hold;  // tile ready held low
   bit                                sink_full_rate;  // tile ready held high
   logic        [Segments-1:0]        got_segs;
@@ -283,11 +280,6 @@ module dequant_agent
     job_start = 1'b1;
     @(negedge clk);
     job_start = 1'b0;
-    job_nonfinite = 1'b0;
-    if (nonfinite_input !== 1'b0) begin
-      $error("non-finite flag not cleared at job start");
-      errors++;
-    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -518,7 +510,6 @@ module dequant_agent
         expected.mask = row_error || expected.nbr_masked || (row_nonfinite && !nan_propagate);
         expected.nonfinite = row_nonfinite && !expected.mask;
         expected.scale = (fmt == KvInt8) ? scales[row+r] : Fp32One;
-        if (expected.nonfinite) job_nonfinite = 1'b1;
         expected_rows.push_back(expected);
         rows_pushed++;
         token_pos++;
@@ -565,10 +556,6 @@ module dequant_agent
                     bad_scale, row_mix);
     end
     wait_drained();
-    if (nonfinite_input !== job_nonfinite) begin
-      $error("non-finite flag %b, expected %b", nonfinite_input, job_nonfinite);
-      errors++;
-    end
   endtask
 
   // Full rate: no gaps, tile ready held high, and no beat may wait.

@@ -29,7 +29,7 @@ module tb_sequencer;
     int unsigned tokens;
     end_kind_e   end_kind;
     int unsigned end_at;          // tickets accepted before the ending event
-    logic [5:0]  flags;           // write error, key, value, query, result non-finite, no context
+    logic [5:0]  flags;           // write error, key row, value row, query, result non-finite, no context
     int unsigned stall;           // percent of cycles the ticket sink stalls
     bit          room_late;       // room arrives only some cycles after the job is offered
     bit          measure_rate;
@@ -59,8 +59,7 @@ module tb_sequencer;
   logic [15:0] scale_masked_nbrs;
   logic [31:0] masked_rows;
   logic [MaxHeads-1:0] no_context;
-  logic key_nonfinite;
-  logic value_nonfinite;
+  logic row_nonfinite;
   logic query_nonfinite;
   logic result_nonfinite;
   logic query_error;
@@ -95,8 +94,7 @@ module tb_sequencer;
       .scale_masked_nbrs (scale_masked_nbrs),
       .masked_rows       (masked_rows),
       .no_context        (no_context),
-      .key_nonfinite     (key_nonfinite),
-      .value_nonfinite   (value_nonfinite),
+      .row_nonfinite     (row_nonfinite),
       .query_nonfinite   (query_nonfinite),
       .result_nonfinite  (result_nonfinite),
       .query_error       (query_error),
@@ -327,15 +325,13 @@ module tb_sequencer;
       scale_masked_nbrs <= 16'd4;
       masked_rows <= 32'd77;
       no_context <= c.flags[0] ? MaxHeads'(5) : '0;
-      key_nonfinite <= c.flags[4];
-      value_nonfinite <= c.flags[3];
+      row_nonfinite <= c.flags[4] || c.flags[3];
       query_nonfinite <= c.flags[2];
       result_nonfinite <= c.flags[1];
       write_error <= c.flags[5];
       write_error_resp <= RespDecerr;
       @(posedge clk);
-      key_nonfinite <= 1'b0;
-      value_nonfinite <= 1'b0;
+      row_nonfinite <= 1'b0;
       query_nonfinite <= 1'b0;
       result_nonfinite <= 1'b0;
       write_error <= 1'b0;
@@ -559,8 +555,7 @@ module tb_sequencer;
     scale_masked_nbrs = '0;
     masked_rows = '0;
     no_context = '0;
-    key_nonfinite = 1'b0;
-    value_nonfinite = 1'b0;
+    row_nonfinite = 1'b0;
     query_nonfinite = 1'b0;
     result_nonfinite = 1'b0;
     query_error = 1'b0;
