@@ -3,7 +3,7 @@ module gxa_value_acc
   import gxa_pkg::*;
   import gxa_fp_pkg::fp32_max;
 #(
-    localparam int unsigned RowElems = 32,  // FP32 values of one SRAM row
+    localparam int unsigned RowElems = (DimLanes < 32) ? DimLanes : 32,  // FP32 values of one SRAM row
     localparam int unsigned RowsPerQuery = DimLanes / RowElems,
     localparam int unsigned RowsPerGroup = QueryLanes * RowsPerQuery,
     localparam int unsigned SramDepth = MaxGroups * RowsPerGroup,
@@ -36,6 +36,17 @@ module gxa_value_acc
       $clog2(DimLanes / SegmentElems) : 1;
   localparam int unsigned DrainRowW = $clog2(MaxGroups * RowsPerGroup + 1);
   localparam fp32_t NegZero = 32'h8000_0000;
+  localparam int unsigned RowElemW = $clog2(RowElems);
+  localparam int unsigned RowsPerQueryW = $clog2(RowsPerQuery);
+  localparam int unsigned RowsPerGroupW = $clog2(RowsPerGroup);
+  localparam int unsigned RowInQueryMask = RowsPerQuery - 1;
+  localparam int unsigned RowInGroupMask = RowsPerGroup - 1;
+
+  // Rows are split into query lane and dimensions by shifts and masks.
+  if (2 ** RowElemW != RowElems || 2 ** RowsPerQueryW != RowsPerQuery ||
+      2 ** QueryLaneW != QueryLanes || RowsPerQuery * RowElems != DimLanes) begin : g_bad_shape
+    $error("gxa_value_acc: row and lane counts must be powers of two");
+  end
 
   typedef struct packed {
     ticket_t                ticket;
@@ -66,7 +77,7 @@ module gxa_value_acc
     pooled = job_desc.mode != ModeAttention;
     max_mode = job_desc.mode == ModePoolMax;
     groups = pooled ? (GroupW + 1)'(1) :
-        (GroupW + 1)'((32'(job_desc.query_count) + QueryLanes - 1) / QueryLanes);
+        (GroupW + 1)'((32'(job_desc.query_count) + QueryLanes - 1) >> QueryLaneW);
     head_dim = ($clog2(DimLanes + 1))'((job_desc.head_dim > 8'(DimLanes)) ? 8'(DimLanes) :
                                        job_desc.head_dim);
   end
@@ -501,13 +512,12 @@ module gxa_value_acc
     if (drain_start) drain_info <= end_info;
   end
 
-  // row r holds query r / RowsPerQuery, dimensions from (r % RowsPerQuery) x RowElems
+  // row r of a group holds the lanes from r x RowElems up, query-major
   always_comb begin
-    row_in_group = RowW'(drain_row % RowsPerGroup);
+    row_in_group = RowW'(32'(drain_row) & RowInGroupMask);
     for (int k = 0; k < RowElems; k++) begin
       int unsigned index;
-      index = (32'(row_in_group) / RowsPerQuery) * DimLanes +
-          (32'(row_in_group) % RowsPerQuery) * RowElems + k;
+      index = (32'(row_in_group) << RowElemW) + k;
       fold_a[k] = drain_empty_head ? NegZero : drain_early_value[index];
       fold_b[k] = drain_empty_head ? NegZero : drain_late_value[index];
     end
@@ -552,19 +562,20 @@ module gxa_value_acc
   // DRAIN TO THE NORMALIZER
   // ---------------------------------------------------------------------------
   always_comb begin
-    int unsigned group_index, row_index;
-    group_index = 32'(fold_row[1]) / RowsPerGroup;
-    row_index = 32'(fold_row[1]) % RowsPerGroup;
+    int unsigned group_index, row_index, lane_index;
+    group_index = 32'(fold_row[1]) >> RowsPerGroupW;
+    row_index = 32'(fold_row[1]) & RowInGroupMask;
+    lane_index = row_index >> RowsPerQueryW;
     fifo_in = '0;
     fifo_in.data = fold_sum;
     fifo_in.ticket = drain_info.ticket;
     if (drain_empty_head) fifo_in.ticket.group = GroupW'(group_index);
-    fifo_in.lane = QueryLaneW'(row_index / RowsPerQuery);
-    fifo_in.row_in_query = ($clog2(RowsPerQuery + 1))'(row_index % RowsPerQuery);
-    fifo_in.sum = drain_info.sum[row_index/RowsPerQuery];
-    fifo_in.qflag_input = drain_info.qflag_input[row_index/RowsPerQuery] &&
+    fifo_in.lane = QueryLaneW'(lane_index);
+    fifo_in.row_in_query = ($clog2(RowsPerQuery + 1))'(row_index & RowInQueryMask);
+    fifo_in.sum = drain_info.sum[lane_index];
+    fifo_in.qflag_input = drain_info.qflag_input[lane_index] &&
         (!drain_empty_head || group_index == 0);
-    fifo_in.qflag_result = drain_info.qflag_result[row_index/RowsPerQuery] &&
+    fifo_in.qflag_result = drain_info.qflag_result[lane_index] &&
         (!drain_empty_head || group_index == 0);
     fifo_in.last = fold_last[1] || (drain_empty_head && row_index == RowsPerGroup - 1);
   end
