@@ -3,7 +3,7 @@ module gxa_value_acc
   import gxa_pkg::*;
   import gxa_fp_pkg::fp32_max;
 #(
-    localparam int unsigned RowElems = (DimLanes < 32) ? DimLanes : 32,  // FP32 values of one SRAM row
+    localparam int unsigned RowElems = 32,  // FP32 values of one SRAM row
     localparam int unsigned RowsPerQuery = DimLanes / RowElems,
     localparam int unsigned RowsPerGroup = QueryLanes * RowsPerQuery,
     localparam int unsigned SramDepth = MaxGroups * RowsPerGroup,
