@@ -287,6 +287,37 @@ module gxa_score_array_chk
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> ##[1:FlushCycles] idle)
   else $error("score array not idle %0d cycles after a flush", FlushCycles);
 
+  // ---------------------------------------------------------------------------
+  // CONTROL OUTPUTS AFTER RESET
+  // ---------------------------------------------------------------------------
+  // From a random start state, an unreset control flop shows up as an unknown
+  // or a value other than the reset value.
+  logic [9:0] control_outputs;
+
+  assign control_outputs = {
+    score_valid,
+    score_token_valid,
+    ticket_ready,
+    idle,
+    query_rd_en,
+    query_release_en,
+    key_rd_en,
+    key_release_en,
+    value_rd_en,
+    value_release_en
+  };
+
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(control_outputs))
+  else $error("score array control output unknown: %b", control_outputs);
+
+  a_control_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_n
+  ) |-> !score_valid && !score_token_valid && idle && !query_rd_en && !query_release_en &&
+      !key_rd_en && !key_release_en && !value_rd_en)
+  else $error("score array control output not at its reset value after reset");
+
 endmodule
 
 bind gxa_score_array gxa_score_array_chk u_score_array_chk (

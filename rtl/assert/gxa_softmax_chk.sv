@@ -377,6 +377,12 @@ module gxa_softmax_chk
   assert property (@(posedge clk) disable iff (!rst_n) flush |-> ##[1:FlushCycles] idle)
   else $error("softmax not idle %0d cycles after a flush", FlushCycles);
 
+  a_control_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {prob_valid, prob_token_valid, score_ready, idle}
+  ))
+  else $error("softmax control output unknown");
+
 endmodule
 
 bind gxa_softmax gxa_softmax_chk #(

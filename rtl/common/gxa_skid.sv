@@ -1,6 +1,7 @@
 // Two-entry skid buffer that registers valid, data and ready.
 module gxa_skid #(
-    parameter int unsigned Width = 8
+    parameter int unsigned Width = 8,
+    parameter int unsigned ResetWidth = 0  // low data bits cleared by reset
 ) (
     input  logic             clk,
     input  logic             rst_n,
@@ -11,6 +12,8 @@ module gxa_skid #(
     input  logic             out_ready,
     output logic [Width-1:0] out_data
 );
+
+  localparam logic [Width-1:0] ResetMask = ~({Width{1'b1}} << ResetWidth);
 
   logic [Width-1:0] spare_data;
   logic spare_valid;
@@ -39,6 +42,12 @@ module gxa_skid #(
     end
     if (in_valid && in_ready) begin
       spare_data <= in_data;
+    end
+    for (int index = 0; index < Width; index++) begin
+      if (!rst_n && ResetMask[index]) begin
+        out_data[index]   <= 1'b0;
+        spare_data[index] <= 1'b0;
+      end
     end
   end
 

@@ -99,9 +99,17 @@ module gxa_score_array
       load_returned <= '0;
       load_read_pending <= 1'b0;
       load_bank <= 1'b0;
+      load_ticket <= '0;
+      load_read_lane <= '0;
+      load_read_segment <= '0;
       query_rd.release_en <= 1'b0;
+      query_rd.release_group <= '0;
+      query_nonfinite <= '{default: '0};
     end else begin
       query_rd.release_en <= 1'b0;
+      query_rd.release_group <= load_ticket.group;
+      load_read_lane <= query_rd.rd_lane;
+      load_read_segment <= query_rd.rd_segment;
       if (ticket_in.valid && ticket_in.ready) begin
         load_valid <= 1'b1;
         load_ticket <= ticket_in.ticket;
@@ -114,19 +122,18 @@ module gxa_score_array
       end
       if (query_rd.rd_en) load_issued <= load_issued + 1'b1;
       load_read_pending <= query_rd.rd_en;
-      if (load_read_pending) load_returned <= load_returned + 1'b1;
+      if (load_read_pending) begin
+        load_returned <= load_returned + 1'b1;
+        query_nonfinite[load_bank][load_read_lane] <= query_rd.rd_nonfinite ||
+            (load_read_segment != '0 && query_nonfinite[load_bank][load_read_lane]);
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    query_rd.release_group <= load_ticket.group;
-    load_read_lane <= query_rd.rd_lane;
-    load_read_segment <= query_rd.rd_segment;
     if (load_read_pending) begin
       query_bank[load_bank][load_read_lane][load_read_segment*SegmentElems+:SegmentElems] <=
           query_rd.rd_data;
-      query_nonfinite[load_bank][load_read_lane] <= query_rd.rd_nonfinite ||
-          (load_read_segment != '0 && query_nonfinite[load_bank][load_read_lane]);
     end
   end
 
@@ -174,9 +181,10 @@ module gxa_score_array
 
   always_ff @(posedge clk) begin
     if (flush_or_reset) begin
-      compute_valid <= 1'b0;
-      compute_token <= '0;
-      compute_bank  <= 1'b0;
+      compute_valid  <= 1'b0;
+      compute_ticket <= '0;
+      compute_token  <= '0;
+      compute_bank   <= 1'b0;
     end else begin
       if (transfer) begin
         compute_valid  <= 1'b1;
@@ -254,33 +262,31 @@ module gxa_score_array
     if (flush_or_reset) begin
       returned_valid <= 1'b0;
       returned_read <= 1'b0;
+      returned_meta <= '0;
       held <= 1'b0;
+      held_side <= '0;
     end else begin
       if (issue) begin
         returned_valid <= 1'b1;
-        returned_read  <= !compute_empty;
+        returned_read <= !compute_empty;
+        returned_meta.ticket <= compute_ticket;
+        returned_meta.token_valid <= !compute_empty;
+        returned_meta.token <= TokenW'(compute_token);
+        returned_meta.last <= issue_last;
+        returned_meta.bank <= compute_bank;
+        returned_meta.attention <= attention;
       end else if (advance) begin
         returned_valid <= 1'b0;
         returned_read  <= 1'b0;
       end
       if (advance) held <= 1'b0;
       else if (returned_valid && returned_read && !held) held <= 1'b1;
+      if (!advance && returned_valid && returned_read && !held) held_side <= side_now;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (issue) begin
-      returned_meta.ticket <= compute_ticket;
-      returned_meta.token_valid <= !compute_empty;
-      returned_meta.token <= TokenW'(compute_token);
-      returned_meta.last <= issue_last;
-      returned_meta.bank <= compute_bank;
-      returned_meta.attention <= attention;
-    end
-    if (!advance && returned_valid && returned_read && !held) begin
-      held_side <= side_now;
-      held_key  <= key_rd.rd_data;
-    end
+    if (!advance && returned_valid && returned_read && !held) held_key <= key_rd.rd_data;
   end
 
   // Key rows are freed in the tile's last group as soon as they are read.
@@ -290,11 +296,13 @@ module gxa_score_array
   always_ff @(posedge clk) begin
     if (flush_or_reset) begin
       key_rd.release_en <= 1'b0;
+      key_rd.release_buf <= 1'b0;
+      key_rd.release_token <= '0;
     end else begin
       key_rd.release_en <= key_rd.rd_en && compute_ticket.last_group;
+      key_rd.release_buf <= key_rd.rd_buf;
+      key_rd.release_token <= key_rd.rd_token;
     end
-    key_rd.release_buf   <= key_rd.rd_buf;
-    key_rd.release_token <= key_rd.rd_token;
   end
 
   // ---------------------------------------------------------------------------
@@ -346,7 +354,17 @@ module gxa_score_array
       for (int stage = 1; stage < Depth; stage++) meta[stage] <= meta[stage-1];
     end
     if (flush_or_reset) begin
-      for (int stage = 0; stage < Depth; stage++) meta[stage].valid <= 1'b0;
+      for (int stage = 0; stage < Depth; stage++) begin
+        meta[stage].valid <= 1'b0;
+        meta[stage].ticket <= '0;
+        meta[stage].token_valid <= 1'b0;
+        meta[stage].token <= '0;
+        meta[stage].last <= 1'b0;
+        meta[stage].mask <= 1'b0;
+        meta[stage].key_nonfinite <= 1'b0;
+        meta[stage].attention <= 1'b0;
+        meta[stage].qflag_input <= '0;
+      end
     end
   end
 
@@ -398,13 +416,14 @@ module gxa_score_array
   // ---------------------------------------------------------------------------
   // OUTPUT
   // ---------------------------------------------------------------------------
+  // The scores sit above the fields that the skid clears at reset.
   typedef struct packed {
+    fp32_t [QueryLanes-1:0] score;
     ticket_t                ticket;
     logic                   token_valid;
     logic [TokenW-1:0]      token;
     logic                   last;
     logic                   mask;
-    fp32_t [QueryLanes-1:0] score;
     logic [QueryLanes-1:0]  qflag_input;
     logic [QueryLanes-1:0]  qflag_result;
   } beat_t;
@@ -458,7 +477,8 @@ module gxa_score_array
   assign skid_rst_n = rst_n && !flush;
 
   gxa_skid #(
-      .Width($bits(beat_t))
+      .Width     ($bits(beat_t)),
+      .ResetWidth($bits(beat_t) - QueryLanes * 32)
   ) u_out_skid (
       .clk      (clk),
       .rst_n    (skid_rst_n),

@@ -450,6 +450,12 @@ module gxa_softmax
       returned_meta.mask <= drain_empty || drain_mask[TokenW'(drain_token)];
       returned_meta.valid <= 1'b1;
     end
+    if (flush_or_reset) begin
+      returned_meta.token_valid <= 1'b0;
+      returned_meta.token <= '0;
+      returned_meta.last <= 1'b0;
+      returned_meta.mask <= 1'b0;
+    end
     if (!advance && returned_valid && returned_read && !held) held_scores <= scores_now;
   end
 
@@ -468,7 +474,13 @@ module gxa_softmax
       for (int stage = 1; stage < DrainStages; stage++) meta[stage] <= meta[stage-1];
     end
     if (flush_or_reset) begin
-      for (int stage = 0; stage < DrainStages; stage++) meta[stage].valid <= 1'b0;
+      for (int stage = 0; stage < DrainStages; stage++) begin
+        meta[stage].valid <= 1'b0;
+        meta[stage].token_valid <= 1'b0;
+        meta[stage].token <= '0;
+        meta[stage].last <= 1'b0;
+        meta[stage].mask <= 1'b0;
+      end
     end
   end
 
@@ -571,18 +583,19 @@ module gxa_softmax
   logic skid_in_ready;
   logic skid_rst_n;
 
+  // The last four fields are cleared by the skid at reset.
   typedef struct packed {
     ticket_t                           ticket;
-    logic                              token_valid;
-    logic [TokenW-1:0]                 token;
-    logic                              last;
-    logic                              mask;
     fp32_t [QueryLanes-1:0]            prob;
     logic [QueryLanes-1:0][ShiftW-1:0] shift;
     logic [QueryLanes-1:0]             shift_flush;
     fp32_t [QueryLanes-1:0]            total;
     logic [QueryLanes-1:0]             qflag_input;
     logic [QueryLanes-1:0]             qflag_result;
+    logic                              token_valid;
+    logic [TokenW-1:0]                 token;
+    logic                              last;
+    logic                              mask;
   } beat_t;
 
   beat_t beat_in;
@@ -604,6 +617,12 @@ module gxa_softmax
       out_stage.mask <= tail.mask;
       out_stage.prob <= prob;
       out_sum <= run_sum_next;
+    end
+    if (flush_or_reset) begin
+      out_stage.token_valid <= 1'b0;
+      out_stage.token <= '0;
+      out_stage.last <= 1'b0;
+      out_stage.mask <= 1'b0;
     end
   end
 
@@ -654,7 +673,8 @@ module gxa_softmax
   assign skid_rst_n = rst_n && !flush;
 
   gxa_skid #(
-      .Width($bits(beat_t))
+      .Width     ($bits(beat_t)),
+      .ResetWidth(TokenW + 3)
   ) u_out_skid (
       .clk      (clk),
       .rst_n    (skid_rst_n),
