@@ -33,7 +33,8 @@ module gxa_dequant
   // ---------------------------------------------------------------------------
   // ELEMENT CONVERSION
   // ---------------------------------------------------------------------------
-  // NaN codes become a quiet NaN of the same sign. Every other code is exact.
+  // NaN codes become a quiet NaN of the same sign, and subnormal codes a zero
+  // of the same sign. Every other code is exact.
   function automatic bf16_t e4m3_to_bf16(logic [7:0] code);
     logic sign;
     logic [3:0] exponent;
@@ -42,13 +43,8 @@ module gxa_dequant
     exponent = code[6:3];
     mantissa = code[2:0];
     if (code[6:0] == 7'h7f) return {sign, 8'hff, 7'h40};
-    if (exponent != '0) return {sign, 8'(exponent) + 8'd120, mantissa, 4'b0};
-    casez (mantissa)
-      3'b1??:  return {sign, 8'd120, mantissa[1:0], 5'b0};
-      3'b01?:  return {sign, 8'd119, mantissa[0], 6'b0};
-      3'b001:  return {sign, 8'd118, 7'b0};
-      default: return {sign, 15'b0};
-    endcase
+    if (exponent == '0) return {sign, 15'b0};
+    return {sign, 8'(exponent) + 8'd120, mantissa, 4'b0};
   endfunction
 
   function automatic bf16_t e5m2_to_bf16(logic [7:0] code);
@@ -59,12 +55,8 @@ module gxa_dequant
     exponent = code[6:2];
     mantissa = code[1:0];
     if (exponent == 5'h1f) return (mantissa == '0) ? {sign, 8'hff, 7'h00} : {sign, 8'hff, 7'h40};
-    if (exponent != '0) return {sign, 8'(exponent) + 8'd112, mantissa, 5'b0};
-    casez (mantissa)
-      2'b1?:   return {sign, 8'd112, mantissa[0], 6'b0};
-      2'b01:   return {sign, 8'd111, 7'b0};
-      default: return {sign, 15'b0};
-    endcase
+    if (exponent == '0) return {sign, 15'b0};
+    return {sign, 8'(exponent) + 8'd112, mantissa, 5'b0};
   endfunction
 
   function automatic bf16_t int8_to_bf16(logic [7:0] code);

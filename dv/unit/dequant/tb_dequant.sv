@@ -71,7 +71,7 @@ module dequant_agent
           bad = 1'b1;
           return {sign, 8'hff, 7'h40};
         end
-        if (exponent == 0) return real_to_bf16(sign, mantissa / 8.0 * 2.0 ** -6);
+        if (exponent == 0) return {sign, 15'h0};  // subnormal, flushed
         return real_to_bf16(sign, (1.0 + mantissa / 8.0) * 2.0 ** (exponent - 7));
       end
       KvFp8E5m2: begin
@@ -81,7 +81,7 @@ module dequant_agent
           bad = 1'b1;
           return (mantissa == 0) ? {sign, 15'h7f80} : {sign, 8'hff, 7'h40};
         end
-        if (exponent == 0) return real_to_bf16(sign, mantissa / 4.0 * 2.0 ** -14);
+        if (exponent == 0) return {sign, 15'h0};  // subnormal, flushed
         return real_to_bf16(sign, (1.0 + mantissa / 4.0) * 2.0 ** (exponent - 15));
       end
       default: begin
@@ -694,9 +694,9 @@ module tb_dequant;
     failures = 0;
     if (u_key.ref_convert(KvFp8E4m3, 8'h7e, bad) !== 16'h43e0) failures++;  // 448
     if (u_key.ref_convert(KvFp8E4m3, 8'hfe, bad) !== 16'hc3e0) failures++;  // -448
-    if (u_key.ref_convert(KvFp8E4m3, 8'h01, bad) !== 16'h3b00) failures++;  // 2^-9
+    if (u_key.ref_convert(KvFp8E4m3, 8'h81, bad) !== 16'h8000) failures++;  // -2^-9, flushed
     if (u_key.ref_convert(KvFp8E5m2, 8'h7b, bad) !== 16'h4760) failures++;  // 57344
-    if (u_key.ref_convert(KvFp8E5m2, 8'h01, bad) !== 16'h3780) failures++;  // 2^-16
+    if (u_key.ref_convert(KvFp8E5m2, 8'h01, bad) !== 16'h0000) failures++;  // 2^-16, flushed
     if (u_key.ref_convert(KvFp8E5m2, 8'hfc, bad) !== 16'hff80 || !bad) failures++;  // -Inf
     if (u_key.ref_convert(KvInt8, 8'h80, bad) !== 16'hc300) failures++;  // -128
     if (u_key.ref_convert(KvInt8, 8'h7f, bad) !== 16'h42fe) failures++;  // 127
