@@ -18,8 +18,10 @@ module gxa_read_port_chk
     input rd_beat_t beat_payload,
 
     input logic [JobSlots-1:0] drop_slot,
+    input logic [JobSlots-1:0] slot_busy,
     input logic                timeout_valid,
     input logic                stray_beat,
+    input logic                idle,
 
     input logic                m_axi_arvalid,
     input logic                m_axi_arready,
@@ -41,10 +43,16 @@ module gxa_read_port_chk
     input logic [SlotW-1:0] head,
     input logic [SlotW-1:0] tail,
     input logic [  SlotW:0] used,
-    input logic [Slots-1:0] slot_live
+    input logic [Slots-1:0] slot_live,
+    input logic [  Ids-1:0] id_busy,
+    input logic [  Ids-1:0] id_held,
+    input logic             land_busy
 );
 
   localparam int unsigned DeliverBound = 4;  // cycles from a ready head to its first beat
+  localparam int unsigned Patience = 4;  // longest wait of a fast peer, cycles
+  // cycles from a drop to slot_busy low while every peer stays within Patience
+  localparam int unsigned DrainBound = Slots * SlotBeats * Patience + 16;
 
   // ---------------------------------------------------------------------------
   // RESET
@@ -97,10 +105,37 @@ module gxa_read_port_chk
     end
   end
 
+  // Held IDs stay owed until their late RLAST, so this also covers quarantine.
   a_id_not_reused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_axi_arvalid && m_axi_arready |-> !owed[m_axi_arid[IdW-1:0]])
-  else $error("ID reused while its burst is outstanding");
+      m_axi_arvalid |-> !owed[m_axi_arid[IdW-1:0]])
+  else $error("ID reissued while its burst or late response is outstanding");
+
+  // ---------------------------------------------------------------------------
+  // STRAY AND LATE BEATS
+  // ---------------------------------------------------------------------------
+  logic r_take;
+  logic r_in_pool;
+  logic r_outstanding;
+
+  assign r_take = m_axi_rvalid && m_axi_rready;
+  assign r_in_pool = 32'(m_axi_rid) < Ids;
+  assign r_outstanding = r_in_pool && (id_busy[m_axi_rid[IdW-1:0]] || id_held[m_axi_rid[IdW-1:0]]);
+
+  a_stray_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_take && !r_outstanding |=> !land_busy ##1 stray_beat)
+  else $error("beat on an ID with nothing outstanding written or not reported");
+
+  a_owed_not_stray :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_take && r_in_pool && owed[m_axi_rid[IdW-1:0]] |=> ##1 !stray_beat)
+  else $error("beat on an owed ID reported as stray");
+
+  a_late_beat_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_take && r_in_pool && id_held[m_axi_rid[IdW-1:0]] |=> !land_busy)
+  else $error("late beat on a held ID written to the data RAM");
 
   // ---------------------------------------------------------------------------
   // BEAT STREAM
@@ -195,6 +230,118 @@ module gxa_read_port_chk
   else $error("beat read from an unfinished or dropped slot");
 
   // ---------------------------------------------------------------------------
+  // DELIVERY ORDER
+  // ---------------------------------------------------------------------------
+  // Every issued burst leaves whole and in issue order, or not at all once its
+  // job slot is dropped or it times out. Entries of dropped and timed-out
+  // bursts are marked gone and skipped.
+  typedef struct {
+    rd_tag_t    tag;
+    logic [1:0] len;
+    logic [31:0] number;
+    logic [1:0] next_beat;
+    logic       gone;
+  } pending_t;
+
+  pending_t pending[$];
+  int unsigned front;
+  logic front_found;
+  logic beat_in_order;
+  int unsigned live_count;
+
+  always_comb begin
+    front_found = 1'b0;
+    front = 0;
+    live_count = 0;
+    foreach (pending[i]) begin
+      if (!pending[i].gone) begin
+        if (!front_found) front = i;
+        front_found = 1'b1;
+        live_count++;
+      end
+    end
+    beat_in_order = front_found && beat_payload.tag == pending[front].tag &&
+        beat_payload.beat == pending[front].next_beat &&
+        beat_payload.last == (pending[front].next_beat == pending[front].len);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pending.delete();
+    end else begin
+      if (beat_valid && beat_ready && front_found) begin
+        if (beat_payload.last) pending[front].gone = 1'b1;
+        else pending[front].next_beat = pending[front].next_beat + 1'b1;
+      end
+      foreach (pending[i]) begin
+        if (drop_slot[pending[i].tag.slot]) pending[i].gone = 1'b1;
+        if (head_timeout && pending[i].number == ghost_seq[head]) pending[i].gone = 1'b1;
+      end
+      while (pending.size() != 0 && pending[0].gone) void'(pending.pop_front());
+      if (issue) pending.push_back('{req_payload.tag, req_payload.len, issued, 2'd0, 1'b0});
+    end
+  end
+
+  a_beat_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && beat_ready |-> beat_in_order)
+  else $error("beat delivered out of issue order, twice, or for a dropped or timed-out burst");
+
+  a_nothing_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) idle |-> live_count == 0)
+  else $error("port idle with %0d issued bursts never delivered", live_count);
+
+  // ---------------------------------------------------------------------------
+  // DRAIN
+  // ---------------------------------------------------------------------------
+  // A dropped job slot leaves the port within DrainBound cycles while the
+  // memory answers every owed ID, the AR channel and the client within
+  // Patience cycles. A slower peer ends the check for that drop.
+  logic [7:0] id_wait[Ids];
+  logic [7:0] ar_wait;
+  logic [7:0] beat_wait;
+  logic peers_fast;
+  logic [JobSlots-1:0] drain_fair;
+  logic [15:0] drain_wait[JobSlots];
+
+  always_comb begin
+    peers_fast = (ar_wait < Patience) && (beat_wait < Patience);
+    for (int i = 0; i < Ids; i++) if (id_wait[i] >= Patience) peers_fast = 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < Ids; i++) id_wait[i] <= '0;
+      ar_wait <= '0;
+      beat_wait <= '0;
+      drain_fair <= '0;
+      for (int j = 0; j < JobSlots; j++) drain_wait[j] <= '0;
+    end else begin
+      for (int i = 0; i < Ids; i++) begin
+        if (!owed[i] || (r_take && m_axi_rid[IdW-1:0] == IdW'(i) && r_in_pool)) id_wait[i] <= '0;
+        else if (id_wait[i] != '1) id_wait[i] <= id_wait[i] + 1'b1;
+      end
+      ar_wait <= (m_axi_arvalid && !m_axi_arready && ar_wait != '1) ? ar_wait + 1'b1 : '0;
+      beat_wait <= (beat_valid && !beat_ready && beat_wait != '1) ? beat_wait + 1'b1 : '0;
+      for (int j = 0; j < JobSlots; j++) begin
+        if (drop_slot[j] && slot_busy[j]) begin
+          if (drain_wait[j] != '1) drain_wait[j] <= drain_wait[j] + 1'b1;
+          if (!peers_fast) drain_fair[j] <= 1'b0;
+        end else begin
+          drain_wait[j] <= '0;
+          drain_fair[j] <= peers_fast;
+        end
+      end
+    end
+  end
+
+  for (genvar j = 0; j < JobSlots; j++) begin : g_drain
+    a_drop_drains :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        drain_fair[j] && peers_fast |-> drain_wait[j] < DrainBound)
+    else $error("dropped job slot %0d still busy after %0d cycles", j, drain_wait[j]);
+  end
+
+  // ---------------------------------------------------------------------------
   // SIDE SIGNALS
   // ---------------------------------------------------------------------------
   a_pulses_known :
@@ -216,8 +363,10 @@ bind gxa_read_port gxa_read_port_chk #(
     .beat_ready   (beat_out.ready),
     .beat_payload (beat_out.beat),
     .drop_slot    (drop_slot),
+    .slot_busy    (slot_busy),
     .timeout_valid(timeout_valid),
     .stray_beat   (stray_beat),
+    .idle         (idle),
     .m_axi_arvalid(m_axi_arvalid),
     .m_axi_arready(m_axi_arready),
     .m_axi_arid   (m_axi_arid),
@@ -237,5 +386,8 @@ bind gxa_read_port gxa_read_port_chk #(
     .head         (head),
     .tail         (tail),
     .used         (used),
-    .slot_live    (slot_live)
+    .slot_live    (slot_live),
+    .id_busy      (id_busy),
+    .id_held      (id_held),
+    .land_busy    (land_busy)
 );

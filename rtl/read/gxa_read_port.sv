@@ -159,8 +159,23 @@ module gxa_read_port
   logic [SlotW-1:0] land_slot;
   logic [BeatAddrW-1:0] land_addr;
 
+  // An ID taken by the issue in the cycle a beat arrived on it was free when
+  // the beat arrived, so that beat is a stray and not part of the new burst.
+  logic picked_q;
+  logic [IdW-1:0] picked_id_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) picked_q <= 1'b0;
+    else picked_q <= issue;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) picked_id_q <= id_pick;
+  end
+
   assign land_id = r_id_q[IdW-1:0];
-  assign land_known = r_valid_q && (32'(r_id_q) < Ids) && !id_free[land_id];
+  assign land_known = r_valid_q && (32'(r_id_q) < Ids) && !id_free[land_id] &&
+      !(picked_q && picked_id_q == land_id);
   assign land_busy = land_known && id_busy[land_id];
   assign land_last = (id_count[land_id] == id_len[land_id]);
   assign land_slot = id_slot[land_id];
