@@ -17,9 +17,13 @@ and any test that dv/mutants/added_tests.tsv adds to the row, in that copy.
                lay the file or folder SOURCE over PATH instead
 
 MUTANT_TIMEOUT is the wall-clock limit of one row in seconds (default 900).
+A survivor listed in dv/mutants/equivalent.tsv is checked with eqy against the
+unchanged module and counts as equivalent only when that proof passes.
+
 The exit status is 1 when a row survives that dv/mutants/waived.tsv does not
-waive, or when a row cannot be decided (timeout, simulator crash, ambiguous
-line), and 2 when the table or the waivers cannot be read.
+waive and eqy does not prove equivalent, or when a row cannot be decided
+(timeout, simulator crash, ambiguous line), and 2 when the table or the
+waivers cannot be read.
 TEXT
 }
 
@@ -90,6 +94,7 @@ fi
 
 table=$work/head/dv/mutants/mutants.tsv
 waivers=$work/head/dv/mutants/waived.tsv
+equivalents=$work/head/dv/mutants/equivalent.tsv
 added=$work/head/dv/mutants/added_tests.tsv
 
 make_var() {
@@ -129,6 +134,17 @@ if [ -f "$waivers" ]; then
     fi
     waived[$id]=$reason
   done < "$waivers"
+fi
+declare -A equivalent=()
+if [ -f "$equivalents" ]; then
+  while IFS=$'\t' read -r id reason; do
+    case $id in '' | '#'* | id) continue ;; esac
+    if [ -z "$reason" ] || ! grep -qx "$id" <<< "$all_ids"; then
+      echo "equivalent.tsv: $id needs a row of the table and a reason" >&2
+      exit 2
+    fi
+    equivalent[$id]=$reason
+  done < "$equivalents"
 fi
 if [ ${#waived[@]} -gt 2 ]; then
   echo "waived.tsv waives ${#waived[@]} rows, at most 2 are allowed" >&2
@@ -182,6 +198,57 @@ run_test() {
 # the simulator accepts can still be refused there (an index out of bounds).
 front_end() {
   (cd "$1" && $lint_front -f "$rtl_list" --top "$2") > "$1/front-$2.log" 2>&1
+}
+
+# EQUIVALENCE
+# The file list is flattened to absolute paths, because eqy runs the front end
+# in its own folder.
+flat_list() {
+  local dir=$1 list=$2 entry
+  while read -r entry; do
+    case $entry in
+      '') ;;
+      '-f '*) flat_list "$dir" "${entry#-f }" ;;
+      *) echo "$dir/$entry" ;;
+    esac
+  done < "$dir/$list"
+}
+
+# Prints proved, or why not. The mutated module is the top of both designs.
+prove_equivalent() {
+  local copy=$1 module=$2 seconds=$3 rc
+  local run=$copy/eqy
+  rm -rf "$run"
+  mkdir -p "$run"
+  flat_list "$work/baseline" "$rtl_list" > "$run/gold.f"
+  flat_list "$copy" "$rtl_list" > "$run/gate.f"
+  cat > "$run/$module.eqy" << EQY
+[gold]
+read_slang --top $module -f $run/gold.f
+prep -top $module
+
+[gate]
+read_slang --top $module -f $run/gate.f
+prep -top $module
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+EQY
+  if [ "$seconds" -le 0 ]; then
+    echo "not proved (no time left)"
+    return
+  fi
+  (cd "$run" && timeout -k 10 "$seconds" eqy -f -j 1 -d work "$module.eqy") > "$run/eqy.log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "Successfully proved designs equivalent" "$run/eqy.log"; then
+    echo proved
+  elif [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
+    echo "not proved (eqy timeout)"
+  else
+    echo "not proved (eqy exit $rc)"
+  fi
 }
 
 throttle() {
@@ -321,6 +388,16 @@ PY
     elif [ -n "$crashed" ]; then
       result="simulator crash (no kill)"
       note="${note:+$note; }in${crashed}"
+    elif [ -n "${equivalent[$id]:-}" ]; then
+      local proof
+      proof=$(prove_equivalent "$copy" "$module" $((limit - (SECONDS - started))))
+      if [ "$proof" = proved ]; then
+        result="survived, proved equivalent"
+        note="${note:+$note; }eqy: ${equivalent[$id]}"
+      else
+        result="survived"
+        note="${note:+$note; }listed as equivalent, $proof, log $copy/eqy/eqy.log"
+      fi
     elif [ -n "${waived[$id]:-}" ]; then
       result="survived, waived"
       note="${note:+$note; }${waived[$id]}"
@@ -362,6 +439,7 @@ count() {
 killed=$(count '^killed$')
 survived=$(count '^survived$')
 waived_count=$(count '^survived, waived$')
+equivalent_count=$(count '^survived, proved equivalent$')
 build_errors=$(count '^build error')
 gone=$(count '^line gone$')
 not_run=$(count '^not run')
@@ -369,6 +447,7 @@ timeouts=$(count '^timeout')
 undecided=$(count '^(simulator crash|line ambiguous|runner error)')
 echo "summary: ${#ids[@]} rows on ${commit:0:12}${overlays:+ with working-tree files}:" \
   "$killed killed, $survived survived, $waived_count survived and waived," \
+  "$equivalent_count survived and proved equivalent," \
   "$build_errors build error, $gone line gone, $timeouts timeout," \
   "$not_run not run (unit test fails), $undecided undecided"
 
