@@ -4,6 +4,7 @@
 SIM_RUN = poppy sim --timescale 1ns/1ps --seed $(SEED)
 SIM_RANDOM_STATE = --two-state=random:$(SEED) --two-state-module
 SIM_DEFINE = +define+
+SIM_ONE_THREAD = --threads 1
 
 # elaboration check: refuses latches, loops, undriven and multiply driven nets
 ELAB_CHECK = gatesyn lint --rules chip --no-latches
