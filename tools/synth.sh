@@ -2,6 +2,7 @@
 # Usage: tools/synth.sh TOP OUT_DIR SDC DEFINES FILE_LIST...
 # DEFINES is a comma list or "-". Writes OUT_DIR/TOP.v, OUT_DIR/stages and
 # OUT_DIR/sources.f, and fails when synthesis fails or misses the clock.
+# SYNTH_KEEP_MODULES may name modules that are built once (space list).
 set -euo pipefail
 top=$1
 out_dir=$2

@@ -46,6 +46,12 @@ if {$defines ne "-"} {
     lappend options -define $define
   }
 }
+# Modules named in SYNTH_KEEP_MODULES are built once and placed at each
+# instance. The full-size value accumulator has 1,024 lanes, and built flat it
+# ran out of memory on a 24 GiB machine.
+if {[info exists env(SYNTH_KEEP_MODULES)] && $env(SYNTH_KEEP_MODULES) ne ""} {
+  set_keep_hierarchy -ports {*}$env(SYNTH_KEEP_MODULES)
+}
 read_rtl -top $top -ignore_assertions {*}$options {*}$sources
 
 # Registers keep the polarity of the RTL so that the equivalence check can
