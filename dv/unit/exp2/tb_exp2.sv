@@ -1,6 +1,7 @@
 // Exp2 lane over the whole FP32 input range against a real-valued model.
 module tb_exp2;
   import gxa_pkg::*;
+  import gxa_fp32_real_pkg::*;
 
   localparam int unsigned Latency = 6;
   localparam int unsigned RandomInputs = 200000;
@@ -24,8 +25,11 @@ module tb_exp2;
 
   function automatic real fp32_value(fp32_t value);
     real magnitude;
+    int exponent;
     if (value[30:23] == 8'd0) return 0.0;
-    magnitude = (1.0 + real'(value[22:0]) / 8388608.0) * (2.0 ** (int'(value[30:23]) - 127));
+    // The exponent goes through a variable because a cast inside ** stops Verilator.
+    exponent = int'(value[30:23]) - 127;
+    magnitude = (1.0 + real'(value[22:0]) / 8388608.0) * (2.0 ** exponent);
     return value[31] ? -magnitude : magnitude;
   endfunction
 
@@ -96,9 +100,9 @@ module tb_exp2;
     if (index < SweepInputs) begin
       // evenly spaced over [-1, 0) and over [-160, -96)
       if (index < SweepInputs / 2)
-        return $shortrealtobits(-shortreal'(index) / shortreal'(SweepInputs / 2));
-      return $shortrealtobits(
-          -96.0 - 64.0 * shortreal'(index - SweepInputs / 2) / shortreal'(SweepInputs / 2)
+        return real_to_fp32_bits(-real'(index) / real'(SweepInputs / 2));
+      return real_to_fp32_bits(
+          -96.0 - 64.0 * real'(index - SweepInputs / 2) / real'(SweepInputs / 2)
       );
     end
     case ($urandom_range(

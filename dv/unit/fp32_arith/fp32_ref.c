@@ -26,6 +26,11 @@ static uint32_t finish(float value) {
   return to_bits(value);
 }
 
+// Verilator compiles this file as C++, so the DPI names need C linkage.
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 // Tiny sums are exact, so the cast alone decides them.
 uint32_t ref_fp32_add(uint32_t a, uint32_t b) {
   return finish((float)(flush_input(a) + flush_input(b)));
@@ -45,3 +50,7 @@ uint32_t ref_fp32_mul(uint32_t a, uint32_t b) {
   }
   return finish((float)exact);
 }
+
+#ifdef __cplusplus
+}
+#endif

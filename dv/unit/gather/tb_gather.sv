@@ -5,6 +5,7 @@ module tb_gather;
 
   localparam int unsigned Watchdog = 3_000_000;
   localparam int unsigned JobCycles = 400_000;
+  localparam int unsigned PortHeld = 2;  // requests the gather holds at each port
 
   logic clk = 1'b0;
   logic rst_n;
@@ -113,7 +114,7 @@ module tb_gather;
   // streams: 0 list, 1 queries port 0, 2 queries port 1, 3 key side, 4 value side
   burst_t expected[5][$];
   int unsigned stream_bursts[5];
-  int query_left[MaxHeads];  // query bursts of each head not yet issued
+  int query_left[2][MaxHeads];  // query bursts of each port and head not yet issued
 
   // JOB UNDER TEST
   logic [31:0] list_index[MaxNeighbors];
@@ -182,7 +183,8 @@ module tb_gather;
     int row_beat_count;
     bit packed_rows;
     for (int s = 0; s < 5; s++) expected[s].delete();
-    for (int h = 0; h < MaxHeads; h++) query_left[h] = 0;
+    for (int h = 0; h < MaxHeads; h++) query_left[0][h] = 0;
+    for (int h = 0; h < MaxHeads; h++) query_left[1][h] = 0;
 
     // neighbor list
     push_beats(0, d.nbr_base, ceil_div(d.nbr_count, 8), ClientNbr, 24'd0, 24'h000003, -1, -1, 0, 0);
@@ -231,7 +233,7 @@ module tb_gather;
             b.head = h;
             b.rows = n;
             expected[1+g%2].push_back(b);
-            query_left[h]++;
+            query_left[g%2][h]++;
             addr += 64 * n;
             done += n;
           end
@@ -398,7 +400,7 @@ module tb_gather;
         errors++;
       end
       query_seen = 1;
-      query_left[b.head]--;
+      query_left[port][b.head]--;
       if (group_state[group] != QLoading) begin
         $error("query burst for group %0d, which is not reserved", group);
         errors++;
@@ -432,12 +434,16 @@ module tb_gather;
         end
       end else begin
         int buffer = b.tile % 2;
+        int head = (b.tile - 2) / exp_tiles;
         // Tile t lands only once tile t-2 has been scored, which needs the
-        // queries of its head, and beats return in issue order.
+        // queries of its head. Beats return in issue order on each port, so
+        // the queries on this port must have left before the rows. Those on
+        // the other port need only have entered its output register, because
+        // the two ports drain on their own.
         if (job_desc.mode == ModeAttention && b.tile >= 2 &&
-            query_left[(b.tile - 2) / exp_tiles] != 0) begin
-          $error("side %0d: row burst of tile %0d before the queries of head %0d", side, b.tile,
-                 (b.tile - 2) / exp_tiles);
+            (query_left[port][head] != 0 || query_left[1 - port][head] > PortHeld)) begin
+          $error("side %0d: row burst of tile %0d before the queries of head %0d, %0d and %0d left",
+                 side, b.tile, head, query_left[port][head], query_left[1 - port][head]);
           errors++;
         end
         if (fill_count[side] <= b.tile) begin
@@ -579,8 +585,10 @@ module tb_gather;
     end
   end
 
+  // Driven at the falling edge, because the model frees groups at the rising
+  // edge and the query walk must not see that in the same edge.
   for (genvar group = 0; group < MaxGroups; group++) begin : g_group_free
-    assign group_free[group] = group_state[group] == QFree;
+    always @(negedge clk) group_free[group] <= group_state[group] == QFree;
   end
 
   // list beats in order, with gaps

@@ -1,20 +1,14 @@
 // Normalizer jobs of several shapes and both output formats, every beat's address and data checked.
 module tb_normalizer;
   import gxa_pkg::*;
+  import gxa_fp32_real_pkg::*;
 
   localparam int unsigned SegmentElems = AxiDataW / 32;
   localparam int unsigned Segments = DimLanes / SegmentElems;
   localparam int unsigned WatchdogCycles = 400000;
 
-  logic clk = 1'b0;
-  logic rst_n;
-  always #1 clk = ~clk;
+  `include "gxa_job_control.svh"
 
-  logic job_start;
-  desc_t job_desc;
-  logic [JobSlotW-1:0] job_slot;
-  logic flush;
-  logic idle;
   logic nonfinite_result, nonfinite_input;
 
   gxa_drain_if drain ();
@@ -48,7 +42,7 @@ module tb_normalizer;
   // REFERENCE
   // ---------------------------------------------------------------------------
   function automatic real fp32_real(fp32_t value);
-    return $bitstoshortreal(value);
+    return fp32_bits_to_real(value);
   endfunction
 
   function automatic bit is_nan32(fp32_t value);
@@ -86,7 +80,6 @@ module tb_normalizer;
   beat_t expected[$];
   bit job_done;  // the job's last beat was taken
   fp32_t expected_values[$][];  // per beat, exact quotients for tolerance checks
-  int unsigned errors = 0;
   int unsigned beats_checked = 0;
   int unsigned ties_checked = 0;
   bit expect_input_flag, expect_result_flag;
@@ -101,8 +94,6 @@ module tb_normalizer;
     fp32_t acc[DimLanes];
   } row_t;
 
-  bit chained;  // the previous job's last beat was just taken, or reset just ended
-
   task automatic start_job(int queries, int heads, int dim, out_fmt_e fmt, mode_e mode,
                            logic [63:0] base);
     job_desc = '0;
@@ -116,16 +107,7 @@ module tb_normalizer;
     expect_input_flag = 0;
     expect_result_flag = 0;
     job_done = 0;
-    if (!chained) @(posedge clk);
-    chained = 0;
-    job_start <= 1'b1;
-    #0.5;
-    if (!idle) begin
-      errors++;
-      $error("not idle in the job_start cycle");
-    end
-    @(posedge clk);
-    job_start <= 1'b0;
+    pulse_job_start();
   endtask
 
   task automatic drive_rows(int queries, int heads, int dim, out_fmt_e fmt, mode_e mode,
@@ -149,7 +131,7 @@ module tb_normalizer;
             1: row.sum = Fp32One;
             2: row.flag_input = 1;
             3: row.flag_result = 1;
-            default: row.sum = $shortrealtobits(shortreal'(0.5 + $urandom_range(0, 100000) / 997.0));
+            default: row.sum = real_to_fp32_bits(0.5 + $urandom_range(0, 100000) / 997.0);
           endcase
           if (seed_kind == 1) row.sum = Fp32One;
           for (int d = 0; d < DimLanes; d++) begin
@@ -240,7 +222,7 @@ module tb_normalizer;
         if (row.flag_input || row.flag_result) element = Fp32QuietNan;
         else if (row.sum[30:0] == 0) element = '0;
         else if (row.sum == Fp32One) element = row.acc[d];
-        else element = $shortrealtobits(shortreal'(fp32_real(row.acc[d]) / fp32_real(row.sum)));
+        else element = real_to_fp32_bits(fp32_real(row.acc[d]) / fp32_real(row.sum));
         quotients[k] = element;
         if (!row.flag_input && !row.flag_result && element[30:23] == 8'hff)
           expect_result_flag = 1;
@@ -262,17 +244,20 @@ module tb_normalizer;
 
   function automatic bit close_enough(logic [31:0] got, logic [31:0] want, bit bf16);
     real g, w, ulp;
+    int exponent;
     if (bf16) begin
       g = fp32_real({got[15:0], 16'h0});
       w = fp32_real({want[15:0], 16'h0});
       if (got[14:7] == 8'hff || want[14:7] == 8'hff) return got[15:0] == want[15:0];
-      ulp = 2.0 ** (int'(want[14:7]) - 127 - 7);
+      // The exponent goes through a variable because a cast inside ** stops Verilator.
+      exponent = int'(want[14:7]) - 127 - 7;
     end else begin
       g = fp32_real(got);
       w = fp32_real(want);
       if (got[30:23] == 8'hff || want[30:23] == 8'hff) return got == want;
-      ulp = 2.0 ** (int'(want[30:23]) - 127 - 23);
+      exponent = int'(want[30:23]) - 127 - 23;
     end
+    ulp = 2.0 ** exponent;
     return ((g - w) < 0 ? w - g : g - w) <= ulp;
   endfunction
 
@@ -329,8 +314,6 @@ module tb_normalizer;
   // ---------------------------------------------------------------------------
   // After a flush or reset no beat of the ended job may come out until the
   // next job_start.
-  bit ended;
-
   always @(posedge clk) begin
     if (job_start) ended <= 1'b0;
     if (ended && out.valid) begin
@@ -349,8 +332,6 @@ module tb_normalizer;
     HalfBeat  // BF16: the even segment waits for its odd partner
   } end_point_e;
 
-  localparam int unsigned FlushIdleCycles = 4;
-
   task automatic wait_point(end_point_e point);
     case (point)
       AfterStart: ;
@@ -360,13 +341,11 @@ module tb_normalizer;
     endcase
   endtask
 
-  // Runs a job up to the point and ends it there by a flush pulse or by a
-  // reset of three cycles. The job after it must start clean.
+  // Runs a job up to the point and ends it there.
   task automatic run_ended(string name, bit by_reset, end_point_e point, int queries,
                            int heads, int dim, out_fmt_e fmt, logic [63:0] base);
     int start_errors;
     bit reached;
-    int cycles;
     start_errors = errors;
     reached = 0;
     check_fmt = fmt;
@@ -382,54 +361,20 @@ module tb_normalizer;
       end
     join_any
     disable fork;
-    if (!reached) begin
-      errors++;
-      $error("%s: the job ended before the flush point", name);
-    end
     drain.valid <= 1'b0;
-    if (by_reset) begin
-      rst_n <= 1'b0;
-      @(posedge clk);
-      ended <= 1'b1;
-      repeat (2) @(posedge clk);
-      expected.delete();
-      expected_values.delete();
-      rst_n <= 1'b1;
-      chained = 1;  // the next job_start comes in the first cycle after reset
-      $display("%s: reset released, %s", name, errors == start_errors ? "ok" : "FAILED");
-    end else begin
-      flush <= 1'b1;
-      @(posedge clk);
-      flush <= 1'b0;
-      ended <= 1'b1;
-      cycles = 0;
-      #0.5;
-      expected.delete();
-      expected_values.delete();
-      while (!idle && cycles <= FlushIdleCycles) begin
-        @(posedge clk);
-        #0.5;
-        cycles++;
-      end
-      if (!idle) begin
-        errors++;
-        $error("%s: not idle %0d cycles after the flush", name, cycles);
-      end
-      repeat (20) @(posedge clk);
-      $display("%s: idle %0d cycles after the flush cycle, %s", name, cycles,
-               errors == start_errors ? "ok" : "FAILED");
-    end
+    end_job(name, by_reset, reached, start_errors);
+  endtask
+
+  task automatic clear_models();
+    expected.delete();
+    expected_values.delete();
   endtask
 
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
   initial begin
-    rst_n = 1'b0;
-    job_start = 1'b0;
-    flush = 1'b0;
-    job_desc = '0;
-    job_slot = '0;
+    init_job_inputs();
     drain.valid = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -492,14 +437,9 @@ module tb_normalizer;
 
     $display("normalizer: %0d beats checked, %0d BF16 beats compared bit for bit", beats_checked,
              ties_checked);
-    if (errors == 0 && beats_checked > 0) $display("TEST PASSED");
-    else $error("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(beats_checked > 0);
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "watchdog: test did not finish");
-  end
+  initial watchdog();
 
 endmodule

@@ -1,6 +1,7 @@
 // Reciprocal over every exponent and random mantissas against 1.0 / x in double precision.
 module tb_recip;
   import gxa_pkg::*;
+  import gxa_fp32_real_pkg::*;
 
   localparam int unsigned Latency = 6;
   localparam int unsigned SamplesPerExponent = 400;
@@ -24,7 +25,7 @@ module tb_recip;
   // REFERENCE
   // ---------------------------------------------------------------------------
   function automatic real fp32_to_real(fp32_t value);
-    return $bitstoshortreal(value);
+    return fp32_bits_to_real(value);
   endfunction
 
   // error of y against 1/x, in ulps of the exact result's binade

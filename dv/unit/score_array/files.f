@@ -4,4 +4,5 @@ rtl/acc/gxa_fp32_add.sv
 rtl/acc/gxa_fp32_mul.sv
 rtl/assert/gxa_handshake_chk.sv
 rtl/assert/gxa_score_array_chk.sv
+dv/unit/common/gxa_fp32_real_pkg.sv
 dv/unit/score_array/tb_score_array.sv

@@ -1,6 +1,7 @@
 // Score array against a real-valued model with behavioral query and tile buffers.
 module tb_score_array;
   import gxa_pkg::*;
+  import gxa_fp32_real_pkg::*;
 
   localparam int unsigned Heads = 2;
   localparam int unsigned Groups = 2;
@@ -104,15 +105,20 @@ module tb_score_array;
   // ---------------------------------------------------------------------------
   function automatic real bf16_value(bf16_t x);
     real magnitude;
+    int exponent;
     if (x[14:7] == 8'd0) return 0.0;
-    magnitude = (1.0 + real'(x[6:0]) / 128.0) * (2.0 ** (int'(x[14:7]) - 127));
+    // The exponent goes through a variable because a cast inside ** stops Verilator.
+    exponent = int'(x[14:7]) - 127;
+    magnitude = (1.0 + real'(x[6:0]) / 128.0) * (2.0 ** exponent);
     return x[15] ? -magnitude : magnitude;
   endfunction
 
   function automatic real fp32_value(fp32_t x);
     real magnitude;
+    int exponent;
     if (x[30:23] == 8'd0) return 0.0;
-    magnitude = (1.0 + real'(x[22:0]) / 8388608.0) * (2.0 ** (int'(x[30:23]) - 127));
+    exponent = int'(x[30:23]) - 127;
+    magnitude = (1.0 + real'(x[22:0]) / 8388608.0) * (2.0 ** exponent);
     return x[31] ? -magnitude : magnitude;
   endfunction
 
@@ -271,10 +277,10 @@ module tb_score_array;
     job_desc = '0;
     job_desc.mode = ModeAttention;
     job_desc.head_dim = 8'(head_dim);
-    job_desc.score_scale = $shortrealtobits(shortreal'(ScoreScale));
+    job_desc.score_scale = real_to_fp32_bits(ScoreScale);
     job_desc.bias_en = 1'b1;
     for (int nbr = 0; nbr < MaxNeighbors; nbr++)
-      nbr_bias[nbr] = $shortrealtobits(shortreal'(nbr) * 0.25);
+      nbr_bias[nbr] = real_to_fp32_bits(real'(nbr) * 0.25);
     @(negedge clk);
     job_start = 1'b1;
     @(negedge clk);

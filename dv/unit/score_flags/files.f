@@ -1,8 +1,2 @@
--f rtl/common.f
--f rtl/score.f
-rtl/acc/gxa_fp32_add.sv
-rtl/acc/gxa_fp32_mul.sv
-rtl/assert/gxa_handshake_chk.sv
-rtl/assert/gxa_score_array_chk.sv
-rtl/assert/gxa_softmax_chk.sv
+-f dv/unit/common/score_chain.f
 dv/unit/score_flags/tb_score_flags.sv

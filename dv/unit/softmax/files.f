@@ -4,4 +4,5 @@ rtl/acc/gxa_fp32_add.sv
 rtl/acc/gxa_fp32_mul.sv
 rtl/assert/gxa_handshake_chk.sv
 rtl/assert/gxa_softmax_chk.sv
+dv/unit/common/gxa_fp32_real_pkg.sv
 dv/unit/softmax/tb_softmax.sv

@@ -1,6 +1,7 @@
 // Online softmax against a two-pass real-valued softmax, over several tiles and the corner cases.
 module tb_softmax;
   import gxa_pkg::*;
+  import gxa_fp32_real_pkg::*;
 
   localparam int unsigned Tiles = 4;
   localparam int unsigned Groups = 2;
@@ -32,8 +33,11 @@ module tb_softmax;
 
   function automatic real fp32_value(fp32_t x);
     real magnitude;
+    int exponent;
     if (x[30:23] == 8'd0) return 0.0;
-    magnitude = (1.0 + real'(x[22:0]) / 8388608.0) * (2.0 ** (int'(x[30:23]) - 127));
+    // The exponent goes through a variable because a cast inside ** stops Verilator.
+    exponent = int'(x[30:23]) - 127;
+    magnitude = (1.0 + real'(x[22:0]) / 8388608.0) * (2.0 ** exponent);
     return x[31] ? -magnitude : magnitude;
   endfunction
 
@@ -223,7 +227,7 @@ module tb_softmax;
           score_bus.mask = masks[tile*TileTokens+token];
           for (int lane = 0; lane < QueryLanes; lane++)
           score_bus.score[lane] =
-              $shortrealtobits(shortreal'(scores[group][lane][tile*TileTokens+token]));
+              real_to_fp32_bits(scores[group][lane][tile*TileTokens+token]);
           score_bus.qflag_input  = '0;
           score_bus.qflag_result = '0;
           do @(posedge clk); while (!score_bus.ready);

@@ -46,15 +46,20 @@ module tb_sum_tree;
 
   function automatic real bf16_value(bf16_t x);
     real magnitude;
+    int exponent;
     if (x[14:7] == 8'd0) return 0.0;
-    magnitude = (1.0 + real'(x[6:0]) / 128.0) * (2.0 ** (int'(x[14:7]) - 127));
+    // The exponent goes through a variable because a cast inside ** stops Verilator.
+    exponent = int'(x[14:7]) - 127;
+    magnitude = (1.0 + real'(x[6:0]) / 128.0) * (2.0 ** exponent);
     return x[15] ? -magnitude : magnitude;
   endfunction
 
   function automatic real fp32_value(fp32_t x);
     real magnitude;
+    int exponent;
     if (x[30:23] == 8'd0) return 0.0;
-    magnitude = (1.0 + real'(x[22:0]) / 8388608.0) * (2.0 ** (int'(x[30:23]) - 127));
+    exponent = int'(x[30:23]) - 127;
+    magnitude = (1.0 + real'(x[22:0]) / 8388608.0) * (2.0 ** exponent);
     return x[31] ? -magnitude : magnitude;
   endfunction
 
@@ -198,6 +203,7 @@ module tb_sum_tree;
 
   function automatic bit result_ok(expected_t want, fp32_t seen, output real error_ratio);
     real seen_value, ulp, bound, error;
+    int exponent;
     error_ratio = 0.0;
     case (want.kind)
       ExpectNan: return seen[30:23] == 8'hff && seen[22:0] != 0;
@@ -212,7 +218,8 @@ module tb_sum_tree;
       return (want.value + want.tolerance >= 3.4028234e38) || (want.value - want.tolerance <= -3.4028234e38);
     end
     seen_value = fp32_value(seen);
-    ulp = (seen[30:23] == 0) ? 2.0 ** -126 : 2.0 ** (int'(seen[30:23]) - 150);
+    exponent = (seen[30:23] == 0) ? -126 : int'(seen[30:23]) - 150;
+    ulp = 2.0 ** exponent;
     bound = want.tolerance + 0.5 * ulp;
     if (want.value != 0.0 && (want.value < 2.0 ** -126 && want.value > -(2.0 ** -126)))
       bound += 2.0 ** -126;

@@ -1,6 +1,7 @@
 // Value accumulator jobs: groups, tiles, rescale, SRAM drain and reload, drains to the normalizer.
 module tb_value_acc;
   import gxa_pkg::*;
+  import gxa_fp32_real_pkg::*;
 
   localparam int unsigned SegmentElems = AxiDataW / 32;
   localparam int unsigned Segments = DimLanes / SegmentElems;
@@ -8,15 +9,7 @@ module tb_value_acc;
   localparam real Tolerance = 2.0 ** (-17);  // of the summed magnitudes
   localparam real StreamTarget = 0.85;  // the engine's utilization target
 
-  logic clk = 1'b0;
-  logic rst_n;
-  always #1 clk = ~clk;
-
-  logic job_start;
-  desc_t job_desc;
-  logic [JobSlotW-1:0] job_slot;
-  logic flush;
-  logic idle;
+  `include "gxa_job_control.svh"
 
   gxa_prob_if prob ();
   gxa_tile_rd_if tile ();
@@ -55,7 +48,6 @@ module tb_value_acc;
 
   int job_heads, job_tiles, job_last_tokens, job_queries, job_dim;
   mode_e job_mode;
-  int errors = 0;
   int drain_beats = 0;
   int reads_unlanded = 0;
   bit steady = 0;  // no stream gaps, no drain stalls, tiles land at once
@@ -125,7 +117,7 @@ module tb_value_acc;
             data.value_mask[token] = 1'b1;
           end
           data.scale[token] = ($urandom_range(0, 3) == 0) ?
-              $shortrealtobits(shortreal'($urandom_range(1, 64) / 16.0)) : Fp32One;
+              real_to_fp32_bits($urandom_range(1, 64) / 16.0) : Fp32One;
           for (int d = 0; d < DimLanes; d++) begin
             if (data.mask[token] || d >= dim) data.value[token][d] = stale_bf16();
             else data.value[token][d] = random_bf16(mode == ModePoolMax);
@@ -138,7 +130,7 @@ module tb_value_acc;
             if (mode != ModeAttention) probs[head][t][q][token] = Fp32One;
             else if (data.mask[token]) probs[head][t][q][token] = '0;
             else probs[head][t][q][token] =
-                $shortrealtobits(shortreal'($urandom_range(1, 1000) / 1000.0));
+                real_to_fp32_bits($urandom_range(1, 1000) / 1000.0);
           end
         end
       end
@@ -169,13 +161,13 @@ module tb_value_acc;
         real term;
         if (tiles[head][t].mask[token] || d >= job_dim) continue;
         any_row = 1;
-        term = $bitstoshortreal({tiles[head][t].value[token][d], 16'h0}) *
-            $bitstoshortreal(tiles[head][t].scale[token]);
+        term = fp32_bits_to_real({tiles[head][t].value[token][d], 16'h0}) *
+            fp32_bits_to_real(tiles[head][t].scale[token]);
         if (job_mode == ModePoolMax) begin
           if (term > value) value = term;
           magnitude = (term < 0) ? -term : term;
         end else begin
-          term = term * $bitstoshortreal(probs[head][t][query][token]);
+          term = term * fp32_bits_to_real(probs[head][t][query][token]);
           value += term;
           magnitude += (term < 0) ? -term : term;
         end
@@ -369,7 +361,7 @@ module tb_value_acc;
         real want, magnitude, got;
         bit any_row;
         d = expect_segment * SegmentElems + k;
-        got = $bitstoshortreal(drain.acc[k]);
+        got = fp32_bits_to_real(drain.acc[k]);
         if (job_tiles == 0 || d >= job_dim) begin
           if (job_mode == ModePoolMax && job_tiles != 0 ? drain.acc[k] != Fp32NegInf :
               drain.acc[k][30:0] != 0) begin
@@ -414,8 +406,6 @@ module tb_value_acc;
   // ---------------------------------------------------------------------------
   // After a flush or reset nothing of the ended job may come out until the
   // next job_start.
-  bit ended;
-
   always @(posedge clk) begin
     if (job_start) ended <= 1'b0;
     if (ended && (tile.rd_en || tile.release_en || drain.valid)) begin
@@ -432,8 +422,6 @@ module tb_value_acc;
   // ---------------------------------------------------------------------------
   // SEQUENCE
   // ---------------------------------------------------------------------------
-  bit chained;  // the previous job's last drain beat was just taken, or reset just ended
-
   task automatic start_job(int heads, int tiles_count, int last_tokens, int queries, int dim,
                            mode_e mode, int big_shift_tile);
     make_job(heads, tiles_count, last_tokens, queries, dim, mode, big_shift_tile);
@@ -453,16 +441,7 @@ module tb_value_acc;
     buffer_fill[0] = -1;
     buffer_fill[1] = -1;
     tile.landed <= '0;
-    if (!chained) @(posedge clk);
-    chained = 0;
-    job_start <= 1'b1;
-    #0.5;
-    if (!idle) begin
-      errors++;
-      $error("not idle in the job_start cycle");
-    end
-    @(posedge clk);
-    job_start <= 1'b0;
+    pulse_job_start();
     stream_cycles = 0;
     token_beats = 0;
     phases = '{default: 0};
@@ -499,8 +478,6 @@ module tb_value_acc;
     DrainToNormalizer
   } end_point_e;
 
-  localparam int unsigned FlushIdleCycles = 4;
-
   task automatic wait_point(end_point_e point);
     case (point)
       AfterStart: ;
@@ -513,13 +490,11 @@ module tb_value_acc;
     endcase
   endtask
 
-  // Runs a job up to the point and ends it there by a flush pulse or by a
-  // reset of three cycles. The job after it must start clean.
+  // Runs a job up to the point and ends it there.
   task automatic run_ended(string name, bit by_reset, end_point_e point, int heads,
                            int tiles_count, int queries, int dim);
     int start_errors;
     bit reached;
-    int cycles;
     start_errors = errors;
     reached = 0;
     start_job(heads, tiles_count, TileTokens, queries, dim, ModeAttention, -1);
@@ -534,58 +509,24 @@ module tb_value_acc;
       end
     join_any
     disable fork;
-    if (!reached) begin
-      errors++;
-      $error("%s: the job ended before the flush point", name);
-    end
     prob.valid <= 1'b0;
-    if (by_reset) begin
-      rst_n <= 1'b0;
-      @(posedge clk);
-      ended <= 1'b1;
-      repeat (2) @(posedge clk);
-      tile.landed <= '0;
-      buffer_fill[0] = -1;
-      buffer_fill[1] = -1;
-      rst_n <= 1'b1;
-      chained = 1;  // the next job_start comes in the first cycle after reset
-      $display("%s: reset released, %s", name, errors == start_errors ? "ok" : "FAILED");
-    end else begin
-      // The shared FIFO checker compares the count across the one-cycle reset
-      // that a flush gives the drain FIFO, so its count rule is off for the
-      // flush edge alone.
-      $assertoff(0, u_dut.u_drain_fifo.u_fifo_chk.a_count_step);
-      flush <= 1'b1;
-      @(posedge clk);
-      flush <= 1'b0;
-      ended <= 1'b1;
-      cycles = 0;
-      #0.5;
-      while (!idle && cycles <= FlushIdleCycles) begin
-        @(posedge clk);
-        #0.5;
-        cycles++;
-      end
-      if (!idle) begin
-        errors++;
-        $error("%s: not idle %0d cycles after the flush", name, cycles);
-      end
-      $asserton(0, u_dut.u_drain_fifo.u_fifo_chk.a_count_step);
-      tile.landed <= '0;
-      buffer_fill[0] = -1;
-      buffer_fill[1] = -1;
-      repeat (20) @(posedge clk);
-      $display("%s: idle %0d cycles after the flush cycle, %s", name, cycles,
-               errors == start_errors ? "ok" : "FAILED");
-    end
+
+    // The shared FIFO checker compares the count across the one-cycle reset
+    // that a flush gives the drain FIFO, so its count rule is off from the
+    // flush edge until the engine is idle again.
+    if (!by_reset) $assertoff(0, u_dut.u_drain_fifo.u_fifo_chk.a_count_step);
+    end_job(name, by_reset, reached, start_errors);
+  endtask
+
+  task automatic clear_models();
+    $asserton(0, u_dut.u_drain_fifo.u_fifo_chk.a_count_step);
+    tile.landed <= '0;
+    buffer_fill[0] = -1;
+    buffer_fill[1] = -1;
   endtask
 
   initial begin
-    rst_n = 1'b0;
-    job_start = 1'b0;
-    flush = 1'b0;
-    job_desc = '0;
-    job_slot = '0;
+    init_job_inputs();
     prob.valid = 1'b0;
     tile.landed = '0;
     buffer_fill[0] = -1;
@@ -680,14 +621,9 @@ module tb_value_acc;
 `endif
 
     $display("value_acc: %0d drain beats", drain_beats);
-    if (errors == 0 && drain_beats > 0) $display("TEST PASSED");
-    else $error("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test(drain_beats > 0);
   end
 
-  initial begin
-    repeat (WatchdogCycles) @(posedge clk);
-    $fatal(1, "watchdog: test did not finish");
-  end
+  initial watchdog();
 
 endmodule

@@ -1,6 +1,7 @@
 // One value lane driven cycle by cycle: rescale, partial sums, gating and pooled max.
 module tb_value_lane;
   import gxa_pkg::*;
+  import gxa_fp32_real_pkg::*;
 
   import "DPI-C" function int unsigned ref_fp32_add(
     input int unsigned a,
@@ -60,15 +61,15 @@ module tb_value_lane;
     if (flush) return {hold[31], 31'd0};
     if (hold[30:23] == 8'hff) return hold;
     if (hold[30:23] == 8'd0) return {hold[31], 31'd0};
-    scaled = $bitstoshortreal(hold) * (2.0 ** (-shift_amount));
+    scaled = fp32_bits_to_real(hold) * (2.0 ** (-shift_amount));
     if ((scaled < 0 ? -scaled : scaled) < 2.0 ** (-126)) return {hold[31], 31'd0};
-    return $shortrealtobits(shortreal'(scaled));
+    return real_to_fp32_bits(scaled);
   endfunction
 
   function automatic fp32_t ref_max(fp32_t left, fp32_t right);
     if ((left[30:23] == 8'hff && left[22:0] != 0) || (right[30:23] == 8'hff && right[22:0] != 0))
       return Fp32QuietNan;
-    return ($bitstoshortreal(right) > $bitstoshortreal(left)) ? right : left;
+    return (fp32_bits_to_real(right) > fp32_bits_to_real(left)) ? right : left;
   endfunction
 
   function automatic fp32_t combine(fp32_t partial, fp32_t addend, logic use_max);
