@@ -1,2 +1,3 @@
 -f dv/top/common/common.f
++incdir+dv/top/top_back_to_back
 dv/top/top_back_to_back/tb_top_back_to_back.sv

@@ -1,2 +1,3 @@
 -f dv/top/common/common.f
++incdir+dv/top/top_malformed
 dv/top/top_malformed/tb_top_malformed.sv

@@ -1,2 +1,3 @@
 -f dv/top/common/common.f
++incdir+dv/top/top_pooled_masked
 dv/top/top_pooled_masked/tb_top_pooled_masked.sv

@@ -1,2 +1,3 @@
 -f dv/top/common/common.f
++incdir+dv/top/top_single
 dv/top/top_single/tb_top_single.sv

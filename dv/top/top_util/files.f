@@ -1,2 +1,3 @@
 -f dv/top/common/common.f
++incdir+dv/top/top_util
 dv/top/top_util/tb_top_util.sv
