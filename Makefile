@@ -41,18 +41,25 @@ UNIT_TESTS := fifo \
 TOP_TESTS := top_single top_shapes top_back_to_back top_malformed top_masking top_corners \
   top_random top_reset top_util top_tiling top_timeout top_write_error top_stray \
   top_pooled_masked top_abort_states top_cpl_full top_irq top_case_query_drain \
-  top_case_query_prefetch top_case_abort_running top_case_timeout_head
+  top_case_query_prefetch top_case_abort_running top_case_timeout_head \
+  top_limit_heads top_limit_tokens top_read_rate top_value_faults top_subnormal \
+  top_subnormal_fp8 top_faults_slice
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=
 
-# the random tests start from a random state of the whole design
+# these start from a random state of the whole design or of the unit
 $(BUILD)/test/top_random.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_top
+$(BUILD)/test/score_array.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_score_array
+COVERAGE_RANDOM_STATE := top_random score_array
+# the fault runs as well, in one thread to save CPU time on a shared machine
+$(BUILD)/test/top_faults.status $(BUILD)/test/top_faults_slice.status: \
+  SIM_FLAGS += $(SIM_ONE_THREAD) $(SIM_RANDOM_STATE) gxa_top
 
 # the reference model's cross-check against an independent NumPy implementation
 MODEL_TESTS := crosscheck
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(MODEL_TESTS)
 
-.PHONY: all lint elab test model formal synth clean tools-check crosscheck mutants coverage faults
+.PHONY: all lint elab test model formal synth clean tools-check crosscheck mutants coverage faults limit-max
 
 all: lint elab test
 
@@ -177,6 +184,13 @@ faults:
 	@rm -f $(BUILD)/test/top_faults.status
 	@$(MAKE) --no-print-directory TEST_TIMEOUT=3600 $(BUILD)/test/top_faults.status || true
 	@dv/summarize.sh $(BUILD)/test top_faults ""
+
+# LARGEST JOB: every shape field at its limit, about 1.07 million cycles, outside CI
+limit-max:
+	@mkdir -p $(BUILD)/test
+	@rm -f $(BUILD)/test/top_limit_max.status
+	@$(MAKE) --no-print-directory TEST_TIMEOUT=3600 $(BUILD)/test/top_limit_max.status || true
+	@dv/summarize.sh $(BUILD)/test top_limit_max ""
 
 # MUTANTS: every row of the table on a copy of HEAD; fails on an unwaived
 # survivor or an undecided row
