@@ -41,6 +41,10 @@ module gxa_value_lane
   fp32_t loop_sum;
   fp32_t loop_a;
   fp32_t addend;
+  fp32_t max_first;
+  fp32_t max_second;
+  fp32_t max_loop;
+  fp32_t max_a;
   fp32_t add_a;
   fp32_t add_b;
 
@@ -90,8 +94,26 @@ module gxa_value_lane
     else loop_a = loop_sum;
   end
 
-  // In max mode the adder only adds -0, so the loop keeps its two stages.
-  assign add_a = max_mode ? fp32_max(loop_a, addend) : loop_a;
+  // In max mode the adder only adds -0, so the loop keeps its two stages. The
+  // maximum is taken against each start value before the phase controls
+  // choose one, because those controls and max_mode reach all 1,024 lanes
+  // and arrive late. A gated addend is -Inf there, which only quiets a NaN.
+  function automatic fp32_t quieted(fp32_t value_in);
+    if (value_in[30:23] == 8'hff && value_in[22:0] != '0) return Fp32QuietNan;
+    return value_in;
+  endfunction
+
+  assign max_first = gate_q ? quieted(hold_q) : fp32_max(hold_q, product);
+  assign max_second = gate_q ? Fp32NegInf : quieted(product);
+  assign max_loop = gate_q ? quieted(loop_sum) : fp32_max(loop_sum, product);
+
+  always_comb begin
+    if (mac_first) max_a = max_first;
+    else if (mac_second) max_a = max_second;
+    else max_a = max_loop;
+  end
+
+  assign add_a = max_mode ? max_a : loop_a;
   assign add_b = max_mode ? 32'h8000_0000 : addend;
 
   gxa_fp32_add u_add (
