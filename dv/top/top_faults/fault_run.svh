@@ -12,6 +12,11 @@ int unsigned indices_out = 0;
 int unsigned rows_drawn = 0;
 int unsigned rows_nan = 0;
 int unsigned descriptors_malformed = 0;
+int unsigned beats_erred = 0;
+
+// SLVERR and DECERR beats beside the poisoned ones, each at this rate, 0 in
+// the required run
+int unsigned error_ppm = 0;
 
 function automatic bit chance(int unsigned ppm);
   return $urandom_range(999_999) < ppm;
@@ -23,6 +28,9 @@ function automatic void poison_beats(gxa_job job, longint unsigned base, int uns
     if (chance(PoisonPpm)) begin
       add_fault(job, base + 64 * longint'(b), 64, FaultPoison);
       beats_poisoned++;
+    end else if (error_ppm != 0 && chance(2 * error_ppm)) begin
+      add_fault(job, base + 64 * longint'(b), 64, $urandom_range(1) ? FaultSlverr : FaultDecerr);
+      beats_erred++;
     end
   end
 endfunction
@@ -30,7 +38,7 @@ endfunction
 // Poisons beats of the queries, the list, the INT8 scale vectors and every
 // row the job reads.
 function automatic void sprinkle_poison(gxa_job job);
-  int unsigned row_beats = (job.footprint() + 63) / 64;
+  int unsigned beats_per_row = (job.footprint() + 63) / 64;
   int unsigned scale_beats = (4 * job.d.chunk_len + 63) / 64;
   if (job.d.mode == ModeAttention)
     poison_beats(job, job.d.query_base,
@@ -48,8 +56,8 @@ function automatic void sprinkle_poison(gxa_job job);
       end
       for (int r = 0; r < job.d.chunk_len; r++) begin
         if (job.d.mode == ModeAttention)
-          poison_beats(job, row_addr(job, job.nbr_index[n], h, r, 0), row_beats);
-        poison_beats(job, row_addr(job, job.nbr_index[n], h, r, 1), row_beats);
+          poison_beats(job, row_addr(job, job.nbr_index[n], h, r, 0), beats_per_row);
+        poison_beats(job, row_addr(job, job.nbr_index[n], h, r, 1), beats_per_row);
       end
     end
   end
@@ -63,8 +71,7 @@ endfunction
 function automatic gxa_job fault_job(int unsigned index, bit abort);
   gxa_job job = random_job($sformatf("fault run %0d", index), 128);
   job.d.query_count = 8'($urandom_range(8, 1));
-  job.d.nan_propagate = 1'b0;
-  job.table_chunks = job.d.nbr_count + 2;
+  job.table_chunks  = job.d.nbr_count + 2;
   for (int n = 0; n < job.d.nbr_count; n++) begin
     indices_drawn++;
     if (chance(OutOfBoundPpm)) begin
@@ -100,8 +107,10 @@ task automatic fault_run(string name, int unsigned default_jobs);
   int unsigned abort_jobs[$];
   gxa_job jobs[$];
   rd_cfg_t rd;
+  wr_cfg_t wr;
 
   void'($value$plusargs("jobs=%d", jobs_total));
+  void'($value$plusargs("error_ppm=%d", error_ppm));
   aborts = (jobs_total * AbortsPerThousand + 999) / 1000;
   start_test(name);
   watchdog_limit = 200_000;
@@ -112,8 +121,15 @@ task automatic fault_run(string name, int unsigned default_jobs);
     rd.out_of_order = 1'b1;
     rd.arready_stall = 10;
     rd.rvalid_stall = 10;
+    rd.interleave = 1'b1;
     u_mem.set_read_config(p, rd);
   end
+  wr = wr_cfg_default();
+  wr.latency_max = 20;
+  wr.awready_stall = 10;
+  wr.wready_stall = 10;
+  wr.bvalid_stall = 10;
+  u_mem.set_write_config(wr);
   cpl_return_delay_max = 20;
   enable_rings(4, 3);
   max_inflight = 4;
@@ -142,6 +158,7 @@ task automatic fault_run(string name, int unsigned default_jobs);
            indices_drawn, beats_poisoned, beats_drawn);
   $display("planted: %0d of %0d rows non-finite, %0d of %0d descriptors malformed", rows_nan,
            rows_drawn, descriptors_malformed, jobs_total);
+  if (error_ppm != 0) $display("planted: %0d beats with SLVERR or DECERR", beats_erred);
   $display("%0d aborts sent, %0d named a live job", aborts, abort_hits);
   report_accuracy(1'b1);
   finish_test();
