@@ -75,11 +75,17 @@ module gxa_value_acc
 
   always_comb begin
     pooled = job_desc.mode != ModeAttention;
-    max_mode = job_desc.mode == ModePoolMax;
     groups = pooled ? (GroupW + 1)'(1) :
         (GroupW + 1)'((32'(job_desc.query_count) + QueryLanes - 1) >> QueryLaneW);
     head_dim = ($clog2(DimLanes + 1))'((job_desc.head_dim > 8'(DimLanes)) ? 8'(DimLanes) :
                                        job_desc.head_dim);
+  end
+
+  // The mode reaches every lane, so it leaves a flop. The descriptor holds
+  // still over a job, so the cycle of delay is never seen.
+  always_ff @(posedge clk) begin
+    if (!rst_n) max_mode <= 1'b0;
+    else max_mode <= job_desc.mode == ModePoolMax;
   end
 
   // ---------------------------------------------------------------------------
@@ -207,6 +213,7 @@ module gxa_value_acc
   // STAGE C: PRODUCT AND RESCALE
   // ---------------------------------------------------------------------------
   logic c_valid, c_first, c_last;
+  logic c_rescale;  // first beat of an attention phase, to every lane
   logic [DimLanes-1:0] c_gate;
   fp32_t [QueryLanes-1:0] c_prob;
   logic [QueryLanes-1:0][ShiftW-1:0] c_shift;
@@ -216,11 +223,13 @@ module gxa_value_acc
     if (!rst_n || flush) begin
       c_valid <= 1'b0;
       c_first <= 1'b0;
-      c_last  <= 1'b0;
+      c_last <= 1'b0;
+      c_rescale <= 1'b0;
     end else begin
       c_valid <= b_valid;
       c_first <= b_first;
-      c_last  <= b_last;
+      c_last <= b_last;
+      c_rescale <= b_valid && b_first && !pooled;
     end
   end
 
@@ -281,7 +290,7 @@ module gxa_value_acc
           .gate         (!c_valid || c_gate[d]),
           .hold_load    (hold_load[Index]),
           .hold_value   (hold_value[Index]),
-          .rescale      (c_valid && c_first && !pooled),
+          .rescale      (c_rescale),
           .shift        (c_shift[q]),
           .shift_flush  (c_flush[q]),
           .mac_first    (d_first),

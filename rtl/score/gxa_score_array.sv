@@ -371,15 +371,20 @@ module gxa_score_array
   // ---------------------------------------------------------------------------
   // DOT PRODUCTS, SCALE AND BIAS
   // ---------------------------------------------------------------------------
+  fp32_t score_scale;
   fp32_t factor;
   fp32_t dot[QueryLanes];
   fp32_t scaled[QueryLanes];
   fp32_t score[QueryLanes];
 
+  // The scale is held for the whole job, so a register here keeps the input
+  // delay of the descriptor out of the one-stage multiply at no cost in latency.
+  always_ff @(posedge clk) score_scale <= job_desc.score_scale;
+
   gxa_fp32_mul u_factor (
       .clk    (clk),
       .en     (advance),
-      .a      (job_desc.score_scale),
+      .a      (score_scale),
       .b      (meta[FactorTap].key_scale),
       .product(factor)
   );
