@@ -31,41 +31,60 @@ module gxa_fp32_mul
   end
 
   // ---------------------------------------------------------------------------
+  // EXPONENT OPTIONS
+  // ---------------------------------------------------------------------------
+  // The final exponent is the base plus the normalization step and the
+  // rounding carry. Its values and their range checks are ready before the
+  // product, so the late bits only choose among them.
+  logic signed [10:0] exp_base;
+  logic signed [10:0] exp_option[4];
+  logic [3:0] overflow, underflow;
+
+  always_comb begin
+    exp_base = 11'(a[30:23]) + 11'(b[30:23]) - 11'sd127;
+    for (int offset = 0; offset < 4; offset++) begin
+      exp_option[offset] = exp_base + 11'(offset);
+      overflow[offset]   = exp_option[offset] >= 11'sd255;
+      // tiny after rounding at unbounded exponent range
+      underflow[offset]  = exp_option[offset] <= 11'sd0;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // MULTIPLY, NORMALIZE AND ROUND
   // ---------------------------------------------------------------------------
   logic [2*MantW-1:0] full;
   logic [  MantW-1:0] mant;
-  logic guard, sticky, round_up;
-  logic [MantW:0] rounded;
-  logic signed [10:0] exp_sum, final_exp;
+  logic guard, sticky, round_up, carry;
+  logic [MantW-2:0] fraction;
+  logic [1:0] step;
   fp32_t result;
 
   always_comb begin
     full = a_mant * b_mant;
-    exp_sum = 11'(a[30:23]) + 11'(b[30:23]) - 11'sd127;
     if (full[2*MantW-1]) begin
       mant = full[2*MantW-1:MantW];
       guard = full[MantW-1];
       sticky = full[MantW-2:0] != '0;
-      exp_sum = exp_sum + 11'sd1;
     end else begin
       mant   = full[2*MantW-2:MantW-1];
       guard  = full[MantW-2];
       sticky = full[MantW-3:0] != '0;
     end
 
-    round_up  = guard && (sticky || mant[0]);
-    rounded   = {1'b0, mant} + (MantW + 1)'(round_up);
-    final_exp = rounded[MantW] ? exp_sum + 11'sd1 : exp_sum;
+    // A carry out of the rounding leaves a fraction of zero, as does the wrap
+    // of the 23-bit sum, so the fraction needs no shift.
+    round_up = guard && (sticky || mant[0]);
+    carry = round_up && (&mant);
+    fraction = mant[MantW-2:0] + (MantW - 1)'(round_up);
+    step = 2'(full[2*MantW-1]) + 2'(carry);
 
     if (a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero)) result = Fp32QuietNan;
     else if (a_inf || b_inf) result = {sign, 8'hff, 23'd0};
     else if (a_zero || b_zero) result = {sign, 31'd0};
-    else if (final_exp >= 11'sd255) result = {sign, 8'hff, 23'd0};
-    // tiny after rounding at unbounded exponent range
-    else if (final_exp <= 11'sd0) result = {sign, 31'd0};
-    else if (rounded[MantW]) result = {sign, final_exp[7:0], rounded[MantW-1:1]};
-    else result = {sign, final_exp[7:0], rounded[MantW-2:0]};
+    else if (overflow[step]) result = {sign, 8'hff, 23'd0};
+    else if (underflow[step]) result = {sign, 31'd0};
+    else result = {sign, exp_option[step][7:0], fraction};
   end
 
   always_ff @(posedge clk) begin
