@@ -67,8 +67,8 @@ run that covers the case. A test named here but not yet in the suite is marked
      - Each tile half has its own side band, released with it. The score
        array ORs both masks.
      - tile_buf (separate halves), score_tile (value reader two tiles behind),
-       top_random (latencies from 5 cycles); a directed short-latency d 32
-       run with faults on value rows is still planned
+       top_random (latencies from 5 cycles), top_value_faults (d 32 at 1 to
+       3 cycles of latency with NaN, poison and SLVERR on value rows)
    * - DR-07
      - Tile 0's best score is -60 and tile 1 holds +60, a shift of 173. The
        exponent subtraction on l wraps and a zero accumulator became Inf.
@@ -115,15 +115,15 @@ run that covers the case. A test named here but not yet in the suite is marked
      - The scale buffer is 512 bits wide, written a beat a cycle, and holds
        four vectors a port.
      - dequant (INT8 d 128 at chunk length 256 at one beat a cycle, no
-       stall)
+       stall), top_read_rate (INT8 d 128 at chunk length 256)
    * - DR-13
      - FP8 or INT8 at d 32 or 64 with one row a burst covers only 160 or 320
        ns of latency with 64 IDs.
      - low
      - Consecutive rows share bursts of up to 4 beats where the row stride
        equals the footprint.
-     - gather (shared bursts); an FP8 d 32 read-rate run at the top level is
-       still planned
+     - gather (shared bursts), top_read_rate (E4M3, E5M2 and INT8 at d 32
+       with both ports at 64 bursts outstanding)
    * - DR-14
      - A rescale inside the two-cycle accumulate loop adds about 0.8 ns to a
        loop with 0.4 ns to spare.
