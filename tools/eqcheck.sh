@@ -19,7 +19,7 @@ libs=(
   "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
   "$lib_dir/fakeram7_64x256.lib"
   "$lib_dir/fakeram7_256x256.lib"
-  "$lib_dir/fakeregfile_128x64.lib"
+  "$lib_dir/fakeregfile_64x64.lib"
 )
 
 define_flags=()
@@ -59,6 +59,13 @@ if grep -qE "^\s*input\s+rst_n\s*;" "$out_dir/in/net.v"; then
   mode_lines=$'mode: replace\nreset: {rst_n: 0}\nreset_cycles: 2'
 fi
 
+# A block without a clock holds no registers and is compared as logic alone.
+clock_line="clock: ['clk']"
+if ! grep -qE "^\s*input\s+clk\s*;" "$out_dir/in/net.v"; then
+  mode_lines=$'mode: strict'
+  clock_line=""
+fi
+
 lib_list=$(printf "'%s', " "${libs[@]}")
 cat > "$out_dir/job.yaml" <<JOB
 input_paths:
@@ -70,7 +77,7 @@ liberty_files: [${lib_list%, }]
 $mode_lines
 golden_x: $golden_x
 coarse_cells: true
-clock: ['clk']
+$clock_line
 hints: ['in/stages']
 report_json: 'report.json'
 budget_wall_s: ${EQUIV_BUDGET_S:-1800}

@@ -7,7 +7,7 @@ top=$1
 netlist=$2
 out_dir=$3
 cell_dir=${ASAP7_CELL_MODELS:-$FLOW_HOME/platforms/asap7/verilog/stdcell}
-macro_models=(dv/gate/fakeram7_64x256.sv dv/gate/fakeram7_256x256.sv dv/gate/fakeregfile_128x64.sv)
+macro_models=(dv/gate/fakeram7_64x256.sv dv/gate/fakeram7_256x256.sv dv/gate/fakeregfile_64x64.sv)
 
 rm -rf "$out_dir"
 mkdir -p "$out_dir"

@@ -2,7 +2,8 @@
 # Usage: tools/synth.sh TOP OUT_DIR SDC DEFINES FILE_LIST...
 # DEFINES is a comma list or "-". Writes OUT_DIR/TOP.v, OUT_DIR/stages and
 # OUT_DIR/sources.f, and fails when synthesis fails or misses the clock.
-# SYNTH_KEEP_MODULES may name modules that are built once (space list).
+# SYNTH_KEEP_MODULES may name modules that are built once (space list), and
+# SYNTH_EFFORT may replace the effort "high".
 set -euo pipefail
 top=$1
 out_dir=$2
@@ -16,7 +17,7 @@ $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
 $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
 $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz \
 $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-MACRO_LIBERTY="$lib_dir/fakeram7_64x256.lib $lib_dir/fakeram7_256x256.lib $lib_dir/fakeregfile_128x64.lib"
+MACRO_LIBERTY="$lib_dir/fakeram7_64x256.lib $lib_dir/fakeram7_256x256.lib $lib_dir/fakeregfile_64x64.lib"
 DONT_USE="*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*"
 THREADS=${THREADS:-$(nproc)}
 export LIBERTY MACRO_LIBERTY DONT_USE THREADS

@@ -63,7 +63,13 @@ set_thread_count $env(THREADS)
 
 read_sdc $sdc
 file mkdir $out_dir/stages
-synthesize -effort high -stages $out_dir/stages
+# SYNTH_EFFORT can lower the effort for the full-size engine, where high effort
+# takes about five times as long as medium for some 2.5% in period x area.
+set effort high
+if {[info exists env(SYNTH_EFFORT)] && $env(SYNTH_EFFORT) ne ""} {
+  set effort $env(SYNTH_EFFORT)
+}
+synthesize -effort $effort -stages $out_dir/stages
 
 # REPORTS
 report_results > $out_dir/results.rpt
