@@ -136,14 +136,25 @@ SYNTH_DEFINES := GXA_ASAP7_MACROS
 SYNTH_UNITS := gxa_csr gxa_irq gxa_ring_ctrl gxa_completion gxa_desc_fetch gxa_desc_check \
   gxa_write_master gxa_read_port gxa_gather gxa_query_buf gxa_dequant gxa_tile_buf \
   gxa_score_array gxa_softmax gxa_value_acc gxa_normalizer gxa_sequencer gxa_beat_demux
-# blocks laid out at full size (under 40,000 cells) and at the reduced size
-PNR_FULL := gxa_completion gxa_desc_check gxa_desc_fetch gxa_write_master gxa_read_port \
-  gxa_gather gxa_query_buf gxa_dequant gxa_sequencer gxa_normalizer gxa_value_lane
-PNR_REDUCED := gxa_score_array
+# blocks laid out at full size (under 40,000 cells), at the reduced size and
+# at the smaller reduced size
+PNR_FULL := gxa_csr gxa_irq gxa_ring_ctrl gxa_beat_demux gxa_completion gxa_desc_check \
+  gxa_desc_fetch gxa_write_master gxa_read_port gxa_gather gxa_query_buf gxa_dequant \
+  gxa_sequencer gxa_normalizer gxa_value_lane
+PNR_REDUCED := gxa_score_array gxa_softmax gxa_value_acc
+PNR_SMALL := gxa_tile_buf
 
-.PHONY: synth synth-units pnr
+.PHONY: synth synth-units pnr gate-top
 
 synth: synth-gxa_top
+
+# The 1,024 value lanes and the eight sum trees are each built once and placed
+# at every instance, at medium effort. Built flat, the full-size engine
+# outgrew the memory of a 24 GiB machine.
+synth-gxa_top synth-gxa_value_acc synth-gxa_score_array: export SYNTH_EFFORT = medium
+synth-gxa_top: export SYNTH_KEEP_MODULES = gxa_value_lane gxa_sum_tree
+synth-gxa_value_acc: export SYNTH_KEEP_MODULES = gxa_value_lane
+synth-gxa_score_array: export SYNTH_KEEP_MODULES = gxa_sum_tree
 
 synth-units:
 	@$(MAKE) -k --no-print-directory $(addprefix synth-,$(SYNTH_UNITS))
@@ -155,7 +166,8 @@ synth-%:
 	tools/synth.sh $* $(BUILD)/syn/$* syn/gxa.sdc $(SYNTH_DEFINES) $(RTL_LIST)
 
 pnr:
-	@$(MAKE) -k --no-print-directory $(addprefix pnr-,$(PNR_FULL)) $(addprefix pnr-reduced-,$(PNR_REDUCED))
+	@$(MAKE) -k --no-print-directory $(addprefix pnr-,$(PNR_FULL)) \
+	  $(addprefix pnr-reduced-,$(PNR_REDUCED)) $(addprefix pnr-small-,$(PNR_SMALL))
 
 # Layout goes on after a timing miss in synthesis, because sign-off times the
 # routed block; a synthesis run that fails leaves no netlist.
@@ -167,12 +179,34 @@ pnr-reduced-%:
 	  $(BUILD)/syn-reduced/$*/stages $(SYNTH_DEFINES),GXA_REDUCED $(BUILD)/syn-reduced/$*/sources.f
 	tools/gatesim.sh $* $(BUILD)/syn-reduced/$*/$*.v $(BUILD)/gate-reduced/$*
 
+pnr-small-%:
+	tools/synth.sh $* $(BUILD)/syn-small/$* syn/gxa.sdc $(SYNTH_DEFINES),GXA_REDUCED_SMALL $(RTL_LIST) || \
+	  test -f $(BUILD)/syn-small/$*/$*.v
+	tools/pnr.sh $* $(BUILD)/pnr-small/$* $(BUILD)/syn-small/$*/$*.v
+	$(EQUIV_RUN) $* $(BUILD)/eq-small/$* $(BUILD)/pnr-small/$*/results/asap7/$*/base/6_final.v \
+	  $(BUILD)/syn-small/$*/stages $(SYNTH_DEFINES),GXA_REDUCED_SMALL $(BUILD)/syn-small/$*/sources.f
+	tools/gatesim.sh $* $(BUILD)/syn-small/$*/$*.v $(BUILD)/gate-small/$*
+
+# the reset check alone, on the netlist of an earlier synth-reduced-UNIT
+gate-reduced-%:
+	tools/gatesim.sh $* $(BUILD)/syn-reduced/$*/$*.v $(BUILD)/gate-reduced/$*
+
 pnr-%:
 	tools/synth.sh $* $(BUILD)/syn/$* syn/gxa.sdc $(SYNTH_DEFINES) $(RTL_LIST) || test -f $(BUILD)/syn/$*/$*.v
 	tools/pnr.sh $* $(BUILD)/pnr/$* $(BUILD)/syn/$*/$*.v
 	$(EQUIV_RUN) $* $(BUILD)/eq/$* $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
 	  $(BUILD)/syn/$*/stages $(SYNTH_DEFINES) $(BUILD)/syn/$*/sources.f
 	tools/gatesim.sh $* $(BUILD)/syn/$*/$*.v $(BUILD)/gate/$*
+
+# Gate-level test of the reduced engine, from X, with the RAM macro models.
+# The netlist is only simulated, so it is built at medium effort, and again
+# only when the RTL is newer.
+gate-top: $(BUILD)/syn-gate/gxa_top/gxa_top.v
+	tools/gatesim_top.sh $< $(BUILD)/gate-top
+
+$(BUILD)/syn-gate/gxa_top/gxa_top.v: $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
+	SYNTH_EFFORT=medium tools/synth.sh gxa_top $(BUILD)/syn-gate/gxa_top syn/gxa.sdc \
+	  $(SYNTH_DEFINES),GXA_REDUCED $(RTL_LIST) || test -f $@
 
 # COVERAGE in Verilator, outside CI until the top-level testbench builds in time
 coverage:

@@ -7,7 +7,7 @@ export VERILOG_FILES = $(SYNTH_NETLIST_FILES)
 export SDC_FILE = $(dir $(DESIGN_CONFIG))gxa.sdc
 
 # RAM MACROS
-MACRO_NAMES = fakeram7_64x256 fakeram7_256x256 fakeregfile_128x64
+MACRO_NAMES = fakeram7_64x256 fakeram7_256x256 fakeregfile_64x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACRO_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY = fake.*
@@ -26,14 +26,34 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # sequencer gets one too, because its 1,770 pins do not fit around a 40% core.
 LOW_UTILIZATION_BLOCKS = gxa_write_master gxa_read_port gxa_query_buf gxa_dequant \
   gxa_tile_buf gxa_top gxa_sequencer
-ifneq ($(filter $(DESIGN_NAME),$(LOW_UTILIZATION_BLOCKS)),)
+# The interrupt block has nine cells, so a core sized by utilization would be
+# too small for the supply ring and stripes. It gets a fixed 16 um core. The
+# beat router has 2,745 pins around 2,201 cells, and the pin placer needs a
+# die perimeter of 264 um for them, so its die is set by the pins.
+ifeq ($(DESIGN_NAME),gxa_irq)
+export DIE_AREA = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+else ifeq ($(DESIGN_NAME),gxa_beat_demux)
+export DIE_AREA = 0 0 80 80
+export CORE_AREA = 2 2 78 78
+else ifneq ($(filter $(DESIGN_NAME),$(LOW_UTILIZATION_BLOCKS)),)
 export CORE_UTILIZATION = 25
 else
 export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.60
+
+# The read port holds sixteen fakeregfile_128x64, each with 212 pins along
+# one 33.6 um edge on M4. With a 2 um halo the macro placer left some pin
+# edges 2 um from the back of the next macro, and the router left 2,347
+# violations at the macro pins. A 10 um halo keeps a channel of at least
+# 10 um in front of every pin edge.
+ifeq ($(DESIGN_NAME),gxa_read_port)
+export MACRO_PLACE_HALO = 10 10
+endif
 export TNS_END_PERCENT = 100
 
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN = 20
 export SETUP_SLACK_MARGIN = 0
+export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl

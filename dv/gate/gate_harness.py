@@ -41,13 +41,17 @@ def main():
 
     ports = read_ports(args.netlist, args.top)
     names = {name for _, name, _ in ports}
-    for needed in ("clk", "rst_n"):
-        if needed not in names:
-            sys.exit(f"gate_harness: {args.top} has no port {needed}")
+    # A block with registers needs both; one without a clock holds no state,
+    # so its outputs are checked with the inputs at zero alone.
+    if "clk" in names and "rst_n" not in names:
+        sys.exit(f"gate_harness: {args.top} has registers but no port rst_n")
     controls = [(name, width) for direction, name, width in ports
                 if direction == "output" and is_control(name)]
+    # A block without handshake outputs (gxa_ring_ctrl) has every output checked.
     if not controls:
-        sys.exit(f"gate_harness: {args.top} has no control outputs")
+        controls = [(name, width) for direction, name, width in ports if direction == "output"]
+    if not controls:
+        sys.exit(f"gate_harness: {args.top} has no outputs")
     control_bits = sum(width for _, width in controls)
 
     lines = []

@@ -5,8 +5,20 @@ package gxa_pkg;
   // SIZES
   // ---------------------------------------------------------------------------
   // A reduced build overrides these through the GXA_REDUCED define, so every
-  // unit elaborates from the same package in both builds.
-`ifdef GXA_REDUCED
+  // unit elaborates from the same package in both builds. GXA_REDUCED_SMALL
+  // halves the tile once more for the layout of the tile buffer, whose
+  // reduced build keeps its tiles in flops.
+`ifdef GXA_REDUCED_SMALL
+  localparam int unsigned QueryLanes = 2;
+  localparam int unsigned DimLanes = 32;
+  localparam int unsigned TileTokens = 4;
+  localparam int unsigned MaxQueries = 4;
+  localparam int unsigned MaxHeads = 2;
+  localparam int unsigned MaxNeighbors = 4;
+  localparam int unsigned MaxChunkLen = 16;
+  localparam int unsigned PortIds = 8;
+  localparam int unsigned PortSlots = 8;
+`elsif GXA_REDUCED
   localparam int unsigned QueryLanes = 2;  // queries of one group
   localparam int unsigned DimLanes = 32;  // dimensions of the score array
   localparam int unsigned TileTokens = 8;  // tokens of one tile

@@ -13,7 +13,10 @@ module gxa_ram_1r1w #(
     input  logic [Width-1:0] wr_data
 );
 
-  localparam int unsigned MacroDepth = 128;
+  // The 64-row register file is used, not fakeregfile_128x64, whose M4
+  // supply stripes end 24 nm from its pins, under the M4 end-of-line spacing,
+  // so the router could not reach a third of its pins cleanly.
+  localparam int unsigned MacroDepth = 64;
   localparam int unsigned MacroWidth = 64;
   // A depth below one macro uses the lower rows of a single macro.
   localparam bit UseMacro = (Depth * Width > 4096) && (Width % MacroWidth == 0) &&
@@ -44,7 +47,7 @@ module gxa_ram_1r1w #(
       end
 
       for (genvar col = 0; col < Width / MacroWidth; col++) begin : g_col
-        fakeregfile_128x64 u_macro (
+        fakeregfile_64x64 u_macro (
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (rd_en && rd_here),
