@@ -279,13 +279,13 @@ which map to the ASAP7 macros when ``GXA_ASAP7_MACROS`` is defined.
      - 3 x fakeram7_64x256
    * - reorder buffer, each port
      - 256 x 512 bits, one read and one write port
-     - 16 x fakeregfile_128x64
+     - 32 x fakeregfile_64x64
    * - INT8 scale buffer, each dequant
      - 64 x 512 bits
      - 2 x fakeram7_64x256
    * - write master beat buffer
      - 128 x 512 bits, one read and one write port
-     - 8 x fakeregfile_128x64
+     - 16 x fakeregfile_64x64
 
 Result of a job
 ---------------
