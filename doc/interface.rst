@@ -612,9 +612,12 @@ When several apply, the highest in this table is reported.
      - 
      - 0
 
-ABORTED and TIMEOUT both end a running job. The first to happen decides, and
-ABORTED wins a tie in one cycle. A job that ends early writes no further
-output, and the output buffer contents of an ended job are undefined.
+ABORTED, TIMEOUT and QUERY_READ_ERROR each end a running job. The first to
+happen decides, so a timeout in the drain of a job already ended by a query
+read error leaves it QUERY_READ_ERROR. ABORTED wins a tie in one cycle, and a
+tie of TIMEOUT and QUERY_READ_ERROR may end with either. A job that ends early
+writes no further output, and the output buffer contents of an ended job are
+undefined.
 
 Counts
 ------

@@ -797,6 +797,13 @@ int gxa_ref_run(uint64_t desc_addr, int aborted) {
   res.out_bytes = out_bytes;
   if (aborted) {
     res.status = GXA_ABORTED;
+  } else if (f.timeout && f.query_error) {
+    // A query read error ends the job early. A row read may then never be
+    // issued, or time out only while the job drains, so TIMEOUT is accepted too.
+    res.status = GXA_QUERY_READ_ERROR;
+    res.detail = f.query_detail;
+    res.unsure |= GXA_UNSURE_TIMEOUT;
+    if (f.query_details & (f.query_details - 1)) res.unsure |= GXA_UNSURE_DETAIL;
   } else if (f.timeout) {
     res.status = GXA_TIMEOUT;
     if (f.timeout_ports == 1) res.detail = 0;
