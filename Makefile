@@ -125,11 +125,18 @@ crosscheck: $(BUILD)/test/crosscheck.status
 	@cat $(BUILD)/test/crosscheck.log | tail -n 1; grep -q PASS $<
 
 # FORMAL: every proof must finish with a pass; an undecided run fails
+.PHONY: formal-completion formal-read_port
+
 formal:
+	@$(MAKE) -j2 --no-print-directory formal-completion formal-read_port
+
+formal-completion:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/completion && $(FORMAL) -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/completion completion.sby
-	$(FORMAL) -f -d $(BUILD)/formal/read_port/bmc dv/formal/read_port/read_port.sby bmc
-	$(FORMAL) -f -d $(BUILD)/formal/read_port/progress dv/formal/read_port/read_port.sby progress
+
+formal-read_port:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/read_port && $(FORMAL) -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/read_port read_port.sby
 
 # RELEASE FLOW, outside CI
 SYNTH_DEFINES := GXA_ASAP7_MACROS

@@ -20,6 +20,7 @@ module gxa_read_port_chk
     input logic [JobSlots-1:0] drop_slot,
     input logic [JobSlots-1:0] slot_busy,
     input logic                timeout_valid,
+    input rd_tag_t             timeout_tag,
     input logic                stray_beat,
     input logic                idle,
 
@@ -46,7 +47,11 @@ module gxa_read_port_chk
     input logic [Slots-1:0] slot_live,
     input logic [  Ids-1:0] id_busy,
     input logic [  Ids-1:0] id_held,
-    input logic             land_busy
+    input logic             land_busy,
+    input logic [  IdW-1:0] land_id,
+    input logic [SlotW-1:0] land_slot,
+    input logic [Slots-1:0] slot_complete,
+    input logic [  IdW-1:0] slot_id    [Slots]
 );
 
   localparam int unsigned DeliverBound = 4;  // cycles from a ready head to its first beat
@@ -131,6 +136,11 @@ module gxa_read_port_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       r_take && r_in_pool && owed[m_axi_rid[IdW-1:0]] |=> ##1 !stray_beat)
   else $error("beat on an owed ID reported as stray");
+
+  a_land_in_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      land_busy |-> slot_live[land_slot] && !slot_complete[land_slot] && slot_id[land_slot] == land_id)
+  else $error("beat written to a slot that its ID does not own");
 
   a_late_beat_discarded :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -244,6 +254,8 @@ module gxa_read_port_chk
   } pending_t;
 
   pending_t pending[$];
+  rd_tag_t timed_tag;  // the head burst in the cycle before
+  logic timed_clean;  // and none of its beats had left
   int unsigned front;
   logic front_found;
   logic beat_in_order;
@@ -269,6 +281,13 @@ module gxa_read_port_chk
     if (!rst_n) begin
       pending.delete();
     end else begin
+      timed_clean <= 1'b0;
+      foreach (pending[i]) begin
+        if (pending[i].number == ghost_seq[head]) begin
+          timed_tag <= pending[i].tag;
+          timed_clean <= pending[i].next_beat == '0;
+        end
+      end
       if (beat_valid && beat_ready && front_found) begin
         if (beat_payload.last) pending[front].gone = 1'b1;
         else pending[front].next_beat = pending[front].next_beat + 1'b1;
@@ -289,6 +308,32 @@ module gxa_read_port_chk
   a_nothing_lost :
   assert property (@(posedge clk) disable iff (!rst_n) idle |-> live_count == 0)
   else $error("port idle with %0d issued bursts never delivered", live_count);
+
+  // A timeout names a burst that timed out before any of its beats left, or
+  // the request that waits for an ID.
+  a_timeout_names_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      timeout_valid |-> ($past(head_timeout) && timed_clean && timeout_tag == timed_tag) ||
+      (req_valid && req_payload.tag == timeout_tag))
+  else $error("timeout names no burst that timed out unseen and no waiting request");
+
+  // bursts reach the AR channel in issue order, and only issued ones
+  logic [AxiAddrW+1:0] ar_expected[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ar_expected.delete();
+    end else begin
+      if (m_axi_arvalid && m_axi_arready && ar_expected.size() != 0) void'(ar_expected.pop_front());
+      if (issue) ar_expected.push_back({req_payload.addr, req_payload.len});
+    end
+  end
+
+  a_ar_in_issue_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axi_arvalid |-> ar_expected.size() != 0 &&
+      ar_expected[0] == {m_axi_araddr, m_axi_arlen[1:0]})
+  else $error("AR out of issue order or never issued");
 
   // ---------------------------------------------------------------------------
   // DRAIN
@@ -365,6 +410,7 @@ bind gxa_read_port gxa_read_port_chk #(
     .drop_slot    (drop_slot),
     .slot_busy    (slot_busy),
     .timeout_valid(timeout_valid),
+    .timeout_tag  (timeout_tag),
     .stray_beat   (stray_beat),
     .idle         (idle),
     .m_axi_arvalid(m_axi_arvalid),
@@ -389,5 +435,9 @@ bind gxa_read_port gxa_read_port_chk #(
     .slot_live    (slot_live),
     .id_busy      (id_busy),
     .id_held      (id_held),
-    .land_busy    (land_busy)
+    .land_busy    (land_busy),
+    .land_id      (land_id),
+    .land_slot    (land_slot),
+    .slot_complete(slot_complete),
+    .slot_id      (slot_id)
 );

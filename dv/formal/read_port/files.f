@@ -6,3 +6,4 @@ gxa_fifo.sv
 gxa_ram_1r1w.sv
 gxa_read_port.sv
 gxa_read_port_fv.sv
+gxa_read_port_drain_fv.sv

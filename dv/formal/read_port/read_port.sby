@@ -1,32 +1,49 @@
 [tasks]
-bmc
-progress
+prove_4x4 prove
+prove_2x2 prove
+prove_2x4 prove
+prove_4x2 prove
+cover_2x2 cover
+drain_2x2 drain
 
 [options]
-bmc: mode bmc
-bmc: depth 17
-progress: mode prove
-timeout 300
+prove: mode prove
+prove: depth 6
+cover: mode cover
+cover: depth 24
+drain: mode prove
+drain: depth 34
+timeout 600
 
 [engines]
-bmc: smtbmc bitwuzla
-progress: abc pdr
+smtbmc bitwuzla
 
 [script]
-bmc: read_slang --top gxa_read_port_fv -f files.f
-progress: read_slang --top gxa_read_port_fv -G CheckOrder=0 -f files.f
+prove_4x4: read_slang --top gxa_read_port_fv -G Lemmas=1 -f files.f
+prove_2x2: read_slang --top gxa_read_port_fv -G Ids=2 -G Slots=2 -G Lemmas=1 -f files.f
+prove_2x4: read_slang --top gxa_read_port_fv -G Ids=2 -G Slots=4 -G Lemmas=1 -f files.f
+prove_4x2: read_slang --top gxa_read_port_fv -G Ids=4 -G Slots=2 -G Lemmas=1 -f files.f
+cover_2x2: read_slang --top gxa_read_port_fv -G Ids=2 -G Slots=2 -f files.f
+drain_2x2: read_slang --top gxa_read_port_fv -G Ids=2 -G Slots=2 -G Fair=1 -G Lemmas=1 -G CheckDrain=1 -G DrainBound=32 -f files.f
 prep -top gxa_read_port_fv
 memory_map
 flatten
+# The timer's compare is left free, so a timeout may fire in any cycle that
+# the port allows.
+cutpoint w:u_dut.over_q
+# The drain proof takes the other checks as given, because prove_2x2 proves
+# them for every environment and the fair one is a subset.
+drain: chformal -assert -assert2assume a:src=gxa_read_port_fv.sv*
 opt_clean
 
 [files]
-dv/formal/read_port/files.f
-rtl/common/gxa_pkg.sv
-rtl/common/gxa_rd_req_if.sv
-rtl/common/gxa_rd_beat_if.sv
-rtl/common/gxa_skid.sv
-rtl/common/gxa_fifo.sv
-rtl/common/gxa_ram_1r1w.sv
-rtl/read/gxa_read_port.sv
-dv/formal/read_port/gxa_read_port_fv.sv
+files.f
+../../../rtl/common/gxa_pkg.sv
+../../../rtl/common/gxa_rd_req_if.sv
+../../../rtl/common/gxa_rd_beat_if.sv
+../../../rtl/common/gxa_skid.sv
+../../../rtl/common/gxa_fifo.sv
+../../../rtl/common/gxa_ram_1r1w.sv
+../../../rtl/read/gxa_read_port.sv
+gxa_read_port_fv.sv
+gxa_read_port_drain_fv.sv
