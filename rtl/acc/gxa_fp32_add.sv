@@ -35,7 +35,7 @@ module gxa_fp32_add
   // larger magnitude first
   logic swap;
   logic big_sign, small_sign;
-  logic [7:0] big_exp, small_exp;
+  logic [7:0] big_exp;
   logic [MantW-1:0] big_mant, small_mant;
 
   always_comb begin
@@ -43,19 +43,22 @@ module gxa_fp32_add
     big_sign   = swap ? b[31] : a[31];
     small_sign = swap ? a[31] : b[31];
     big_exp    = swap ? b_exp : a_exp;
-    small_exp  = swap ? a_exp : b_exp;
     big_mant   = swap ? b_mant : a_mant;
     small_mant = swap ? a_mant : b_mant;
   end
 
-  logic [7:0] exp_diff;
+  // Both exponent differences are formed beside the magnitude compare, so the
+  // alignment shift waits on the swap alone.
+  logic [7:0] diff_ab, diff_ba, exp_diff;
   logic [WideW-1:0] small_wide, small_shifted, shifted_out_mask;
   logic small_sticky;
   logic subtract;
   logic [WideW:0] raw_sum;
 
   always_comb begin
-    exp_diff = big_exp - small_exp;
+    diff_ab  = a_exp - b_exp;
+    diff_ba  = b_exp - a_exp;
+    exp_diff = swap ? diff_ba : diff_ab;
     small_wide = {small_mant, 3'b000};
     shifted_out_mask = ~({WideW{1'b1}} << exp_diff);
     if (exp_diff >= 8'(WideW)) begin
