@@ -244,7 +244,6 @@ module gxa_value_acc
   // STAGE D: ACCUMULATE, THEN CAPTURE
   // ---------------------------------------------------------------------------
   logic d_first, d_last, d_single;
-  logic second_q;
   logic capture_early, capture_late, early_empty;
 
   always_ff @(posedge clk) begin
@@ -252,7 +251,6 @@ module gxa_value_acc
       d_first <= 1'b0;
       d_last <= 1'b0;
       d_single <= 1'b0;
-      second_q <= 1'b0;
       capture_early <= 1'b0;
       capture_late <= 1'b0;
       early_empty <= 1'b0;
@@ -260,7 +258,6 @@ module gxa_value_acc
       d_first <= c_valid && c_first;
       d_last <= c_valid && c_last;
       d_single <= c_valid && c_first && c_last;
-      second_q <= d_first;
       capture_early <= d_last;
       early_empty <= d_single;
       capture_late <= capture_early;
@@ -283,23 +280,22 @@ module gxa_value_acc
     for (genvar d = 0; d < DimLanes; d++) begin : g_dim
       localparam int unsigned Index = q * DimLanes + d;
       gxa_value_lane u_lane (
-          .clk          (clk),
-          .max_mode     (max_mode),
-          .prob         (c_prob[q]),
-          .value        (scaled_value[d]),
-          .gate         (!c_valid || c_gate[d]),
-          .hold_load    (hold_load[Index]),
-          .hold_value   (hold_value[Index]),
-          .rescale      (c_rescale),
-          .shift        (c_shift[q]),
-          .shift_flush  (c_flush[q]),
-          .mac_first    (d_first),
-          .mac_second   (second_q),
-          .capture_early(capture_early),
-          .capture_late (capture_late),
-          .early_empty  (early_empty),
-          .drain_early  (drain_early_value[Index]),
-          .drain_late   (drain_late_value[Index])
+          .clk           (clk),
+          .max_mode      (max_mode),
+          .prob          (c_prob[q]),
+          .value         (scaled_value[d]),
+          .gate          (!c_valid || c_gate[d]),
+          .hold_load     (hold_load[Index]),
+          .hold_value    (hold_value[Index]),
+          .rescale       (c_rescale),
+          .shift         (c_shift[q]),
+          .shift_flush   (c_flush[q]),
+          .mac_first_next(c_valid && c_first && rst_n && !flush),
+          .capture_early (capture_early),
+          .capture_late  (capture_late),
+          .early_empty   (early_empty),
+          .drain_early   (drain_early_value[Index]),
+          .drain_late    (drain_late_value[Index])
       );
     end
   end

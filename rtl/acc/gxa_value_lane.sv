@@ -23,8 +23,7 @@ module gxa_value_lane
     input logic               shift_flush,
 
     // ACCUMULATE STAGE
-    input logic mac_first,  // start the even partial from the hold register
-    input logic mac_second, // start the odd partial from the identity
+    input logic mac_first_next,  // the phase's first product arrives next cycle
 
     // DRAIN
     input  logic  capture_early,  // partial of the phase's second-to-last cycle
@@ -36,6 +35,8 @@ module gxa_value_lane
 
   fp32_t identity;
   fp32_t product;
+  logic  mac_first;  // start the even partial from the hold register
+  logic  mac_second;  // start the odd partial from the identity
   logic  gate_q;
   fp32_t hold_q;
   fp32_t loop_sum;
@@ -88,6 +89,13 @@ module gxa_value_lane
   // ---------------------------------------------------------------------------
   // ACCUMULATE LOOP
   // ---------------------------------------------------------------------------
+  // Each lane registers its own phase controls. One flop feeding all 1,024
+  // lanes left the select tree in the loop's adder cycle.
+  always_ff @(posedge clk) begin
+    mac_first  <= mac_first_next;
+    mac_second <= mac_first;
+  end
+
   always_comb begin
     if (mac_first) loop_a = hold_q;
     else if (mac_second) loop_a = identity;

@@ -28,28 +28,27 @@ module tb_value_lane;
   logic rescale;
   logic [ShiftW-1:0] shift;
   logic shift_flush;
-  logic mac_first, mac_second;
+  logic mac_first_next;
   logic capture_early, capture_late, early_empty;
   fp32_t drain_early, drain_late;
 
   gxa_value_lane u_lane (
-      .clk          (clk),
-      .max_mode     (max_mode),
-      .prob         (prob),
-      .value        (value),
-      .gate         (gate),
-      .hold_load    (hold_load),
-      .hold_value   (hold_value),
-      .rescale      (rescale),
-      .shift        (shift),
-      .shift_flush  (shift_flush),
-      .mac_first    (mac_first),
-      .mac_second   (mac_second),
-      .capture_early(capture_early),
-      .capture_late (capture_late),
-      .early_empty  (early_empty),
-      .drain_early  (drain_early),
-      .drain_late   (drain_late)
+      .clk           (clk),
+      .max_mode      (max_mode),
+      .prob          (prob),
+      .value         (value),
+      .gate          (gate),
+      .hold_load     (hold_load),
+      .hold_value    (hold_value),
+      .rescale       (rescale),
+      .shift         (shift),
+      .shift_flush   (shift_flush),
+      .mac_first_next(mac_first_next),
+      .capture_early (capture_early),
+      .capture_late  (capture_late),
+      .early_empty   (early_empty),
+      .drain_early   (drain_early),
+      .drain_late    (drain_late)
   );
 
   // ---------------------------------------------------------------------------
@@ -102,8 +101,7 @@ module tb_value_lane;
     gate <= 1'b1;
     hold_load <= 1'b0;
     rescale <= 1'b0;
-    mac_first <= 1'b0;
-    mac_second <= 1'b0;
+    mac_first_next <= 1'b0;
     capture_early <= 1'b0;
     capture_late <= 1'b0;
     early_empty <= 1'b0;
@@ -146,8 +144,7 @@ module tb_value_lane;
         shift <= ShiftW'(shift_amount);
         shift_flush <= flush;
       end
-      mac_first <= index == 1;
-      mac_second <= index == 2;
+      mac_first_next <= index == 0;
       capture_early <= index == count + 1;
       early_empty <= index == count + 1 && count == 1;
       capture_late <= index == count + 2;
