@@ -82,14 +82,20 @@ module gxa_sum_tree
   logic [ProdExpW-1:0] s2_exp[Inputs];
   logic [15:0] s2_mant[Inputs];
 
+  // Pairwise, so a group takes four compare levels instead of a chain of 16.
+  logic [ProdExpW-1:0] max_node[ExpGroups][1:2*MaxGroup-1];
+
   always_comb begin
     for (int group = 0; group < ExpGroups; group++) begin
-      group_max[group] = '0;
-      for (
-          int lane = group * MaxGroup; lane < (group + 1) * MaxGroup && lane < Inputs; lane++
-      ) begin
-        if (s1_exp[lane] > group_max[group]) group_max[group] = s1_exp[lane];
+      for (int leaf = 0; leaf < MaxGroup; leaf++) begin
+        max_node[group][MaxGroup+leaf] = (group * MaxGroup + leaf < Inputs) ?
+            s1_exp[group*MaxGroup+leaf] : '0;
       end
+      for (int node = MaxGroup - 1; node >= 1; node--) begin
+        max_node[group][node] = (max_node[group][2*node+1] > max_node[group][2*node]) ?
+            max_node[group][2*node+1] : max_node[group][2*node];
+      end
+      group_max[group] = max_node[group][1];
     end
   end
 
