@@ -168,8 +168,13 @@ module tb_normalizer;
             drain.qflag_result <= row.flag_result;
             @(posedge clk);
             while (!drain.ready) @(posedge clk);
-            drain.valid <= 1'b0;
-            if ($urandom_range(0, 3) == 0) repeat ($urandom_range(1, 3)) @(posedge clk);
+
+            // Valid drops only for a gap. Verilator 5.052 can apply a second
+            // nonblocking write of one time step ahead of the first in a task.
+            if ($urandom_range(0, 3) == 0) begin
+              drain.valid <= 1'b0;
+              repeat ($urandom_range(1, 3)) @(posedge clk);
+            end
           end
         end
       end

@@ -273,8 +273,13 @@ module tb_value_acc;
     end
     @(posedge clk);
     while (!prob.ready) @(posedge clk);
-    prob.valid <= 1'b0;
-    if (!steady && $urandom_range(0, 15) == 0) repeat ($urandom_range(1, 4)) @(posedge clk);
+
+    // Valid drops only for a gap and after the job. Verilator 5.052 can apply
+    // a second nonblocking write of one time step ahead of the first in a task.
+    if (!steady && $urandom_range(0, 15) == 0) begin
+      prob.valid <= 1'b0;
+      repeat ($urandom_range(1, 4)) @(posedge clk);
+    end
   endtask
 
   task automatic stream_job();
@@ -311,6 +316,7 @@ module tb_value_acc;
         send_beat(ticket, 0, 1'b0, 1'b1, head, 0);
       end
     end
+    prob.valid <= 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
