@@ -116,11 +116,11 @@ module gxa_value_acc
   logic [GroupW-1:0] drain_group;
   logic fold_issue;
   logic fold_issue_q;
-  logic [1:0] fold_valid;
-  logic [1:0][DrainRowW-1:0] fold_row;
-  logic [1:0][GroupW-1:0] fold_group;
-  logic [1:0] fold_to_sram;
-  logic [1:0] fold_last;
+  logic [2:0] fold_valid;  // operand register, then the two adder stages
+  logic [2:0][DrainRowW-1:0] fold_row;
+  logic [2:0][GroupW-1:0] fold_group;
+  logic [2:0] fold_to_sram;
+  logic [2:0] fold_last;
 
   // ---------------------------------------------------------------------------
   // STAGE A: ACCEPT
@@ -281,7 +281,7 @@ module gxa_value_acc
       localparam int unsigned Index = q * DimLanes + d;
       gxa_value_lane u_lane (
           .clk           (clk),
-          .max_mode      (max_mode),
+          .max_mode_next (max_mode),
           .prob          (c_prob[q]),
           .value         (scaled_value[d]),
           .gate          (!c_valid || c_gate[d]),
@@ -376,11 +376,13 @@ module gxa_value_acc
   // A row of the wanted group is read only once its drain has written it. The
   // next drain can start while the last rows of the previous one are still in
   // the fold, so the check looks at the drain being issued and at the first
-  // fold stage. The second stage is the write itself, which blocks the read.
+  // two fold stages. The third stage is the write itself, which blocks the read.
   assign row_pending = (drain_active && drain_to_sram && drain_group == want_group &&
                         32'(drain_row) <= 32'(reload_row)) ||
       (fold_valid[0] && fold_to_sram[0] && fold_group[0] == want_group &&
-       32'(fold_row[0]) == 32'(reload_row));
+       32'(fold_row[0]) == 32'(reload_row)) ||
+      (fold_valid[1] && fold_to_sram[1] && fold_group[1] == want_group &&
+       32'(fold_row[1]) == 32'(reload_row));
 
   assign reload_read = reload_active && reload_row < reload_rows && !sram_write && !row_pending;
 
@@ -471,7 +473,8 @@ module gxa_value_acc
   always_comb begin
     if (drain_to_sram) fold_issue = drain_active && !fold_issue_q;
     else fold_issue = drain_active &&
-        (32'(fifo_count) + 32'(fold_valid[0]) + 32'(fold_valid[1]) < FifoDepth);
+        (32'(fifo_count) + 32'(fold_valid[0]) + 32'(fold_valid[1]) + 32'(fold_valid[2]) <
+         FifoDepth);
   end
 
   always_ff @(posedge clk) begin
@@ -488,9 +491,9 @@ module gxa_value_acc
       fold_last <= '0;
     end else begin
       fold_issue_q <= fold_issue;
-      fold_valid <= {fold_valid[0], fold_issue};
-      fold_to_sram <= {fold_to_sram[0], drain_to_sram};
-      fold_last <= {fold_last[0], fold_issue && drain_row + 1'b1 == drain_rows};
+      fold_valid <= {fold_valid[1:0], fold_issue};
+      fold_to_sram <= {fold_to_sram[1:0], drain_to_sram};
+      fold_last <= {fold_last[1:0], fold_issue && drain_row + 1'b1 == drain_rows};
 
       if (drain_start) begin
         drain_active <= 1'b1;
@@ -512,8 +515,8 @@ module gxa_value_acc
   end
 
   always_ff @(posedge clk) begin
-    fold_row <= {fold_row[0], drain_row};
-    fold_group <= {fold_group[0], drain_group};
+    fold_row <= {fold_row[1:0], drain_row};
+    fold_group <= {fold_group[1:0], drain_group};
     if (drain_start) drain_info <= end_info;
   end
 
@@ -528,15 +531,26 @@ module gxa_value_acc
     end
   end
 
+  // The selected row is registered before the adder, because the row select
+  // and the adder's first stage do not fit one cycle together.
   for (genvar k = 0; k < RowElems; k++) begin : g_fold
     fp32_t fold_in_a, fold_in_b;
+    fp32_t operand_a, operand_b;
     assign fold_in_a = max_mode ? (fp32_max(fold_a[k], fold_b[k])) : fold_a[k];
     assign fold_in_b = max_mode ? NegZero : fold_b[k];
+
+    always_ff @(posedge clk) begin
+      if (fold_issue) begin
+        operand_a <= fold_in_a;
+        operand_b <= fold_in_b;
+      end
+    end
+
     gxa_fp32_add u_fold (
         .clk(clk),
         .en (1'b1),
-        .a  (fold_in_a),
-        .b  (fold_in_b),
+        .a  (operand_a),
+        .b  (operand_b),
         .sum(fold_sum[k])
     );
   end
@@ -546,9 +560,9 @@ module gxa_value_acc
   // ---------------------------------------------------------------------------
   logic [SramAddrW-1:0] sram_addr;
 
-  assign sram_write = fold_valid[1] && fold_to_sram[1];
+  assign sram_write = fold_valid[2] && fold_to_sram[2];
   assign sram_addr = sram_write ?
-      SramAddrW'(32'(fold_group[1]) * RowsPerGroup + 32'(fold_row[1])) :
+      SramAddrW'(32'(fold_group[2]) * RowsPerGroup + 32'(fold_row[2])) :
       SramAddrW'(32'(want_group) * RowsPerGroup + 32'(reload_row));
 
   gxa_ram_1rw #(
@@ -568,8 +582,8 @@ module gxa_value_acc
   // ---------------------------------------------------------------------------
   always_comb begin
     int unsigned group_index, row_index, lane_index;
-    group_index = 32'(fold_row[1]) >> RowsPerGroupW;
-    row_index = 32'(fold_row[1]) & RowInGroupMask;
+    group_index = 32'(fold_row[2]) >> RowsPerGroupW;
+    row_index = 32'(fold_row[2]) & RowInGroupMask;
     lane_index = row_index >> RowsPerQueryW;
     fifo_in = '0;
     fifo_in.data = fold_sum;
@@ -582,7 +596,7 @@ module gxa_value_acc
         (!drain_empty_head || group_index == 0);
     fifo_in.qflag_result = drain_info.qflag_result[lane_index] &&
         (!drain_empty_head || group_index == 0);
-    fifo_in.last = fold_last[1] || (drain_empty_head && row_index == RowsPerGroup - 1);
+    fifo_in.last = fold_last[2] || (drain_empty_head && row_index == RowsPerGroup - 1);
   end
 
   gxa_fifo #(
@@ -591,7 +605,7 @@ module gxa_value_acc
   ) u_drain_fifo (
       .clk      (clk),
       .rst_n    (rst_n && !flush),
-      .in_valid (fold_valid[1] && !fold_to_sram[1]),
+      .in_valid (fold_valid[2] && !fold_to_sram[2]),
       .in_ready (fifo_in_ready),
       .in_data  (fifo_in),
       .out_valid(fifo_out_valid),

@@ -73,7 +73,7 @@ bind gxa_value_acc gxa_value_acc_chk u_value_acc_chk (
     .reload_read      (reload_read),
     .hold_rescaling   (b_first_busy || c_first_busy),
     .reload_data_valid(reload_data_valid),
-    .fifo_in_valid    (fold_valid[1] && !fold_to_sram[1]),
+    .fifo_in_valid    (fold_valid[2] && !fold_to_sram[2]),
     .fifo_in_ready    (fifo_in_ready),
     .drain_valid      (drain.valid),
     .drain_ready      (drain.ready),
