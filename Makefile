@@ -125,7 +125,9 @@ crosscheck: $(BUILD)/test/crosscheck.status
 	@cat $(BUILD)/test/crosscheck.log | tail -n 1; grep -q PASS $<
 
 # FORMAL: every proof must finish with a pass; an undecided run fails
-.PHONY: formal-completion formal-read_port
+READ_PORT_PROOFS := prove_4x4 prove_2x2 prove_2x4 prove_4x2 cover_2x2 drain_2x2
+
+.PHONY: formal-completion formal-read_port formal-drain-4x4
 
 formal:
 	@$(MAKE) -j2 --no-print-directory formal-completion formal-read_port
@@ -136,7 +138,13 @@ formal-completion:
 
 formal-read_port:
 	@mkdir -p $(BUILD)/formal
-	cd dv/formal/read_port && $(FORMAL) -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/read_port read_port.sby
+	cd dv/formal/read_port && $(FORMAL) -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/read_port read_port.sby \
+	  $(READ_PORT_PROOFS)
+
+# read port drain bound at 4 IDs and 4 slots, outside CI (about 15 minutes)
+formal-drain-4x4:
+	@mkdir -p $(BUILD)/formal
+	cd dv/formal/read_port && $(FORMAL) -f --prefix $(abspath $(BUILD))/formal/read_port read_port.sby drain_4x4
 
 # RELEASE FLOW, outside CI
 SYNTH_DEFINES := GXA_ASAP7_MACROS

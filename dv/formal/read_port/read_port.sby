@@ -5,6 +5,7 @@ prove_2x4 prove
 prove_4x2 prove
 cover_2x2 cover
 drain_2x2 drain
+drain_4x4 drain
 
 [options]
 prove: mode prove
@@ -12,8 +13,10 @@ prove: depth 6
 cover: mode cover
 cover: depth 24
 drain: mode prove
-drain: depth 34
-timeout 600
+drain_2x2: depth 34
+drain_4x4: depth 66
+~drain_4x4: timeout 600
+drain_4x4: timeout 3600
 
 [engines]
 smtbmc bitwuzla
@@ -25,6 +28,7 @@ prove_2x4: read_slang --top gxa_read_port_fv -G Ids=2 -G Slots=4 -G Lemmas=1 -f 
 prove_4x2: read_slang --top gxa_read_port_fv -G Ids=4 -G Slots=2 -G Lemmas=1 -f files.f
 cover_2x2: read_slang --top gxa_read_port_fv -G Ids=2 -G Slots=2 -f files.f
 drain_2x2: read_slang --top gxa_read_port_fv -G Ids=2 -G Slots=2 -G Fair=1 -G Lemmas=1 -G CheckDrain=1 -G DrainBound=32 -f files.f
+drain_4x4: read_slang --top gxa_read_port_fv -G Fair=1 -G Lemmas=1 -G CheckDrain=1 -G DrainBound=64 -f files.f
 prep -top gxa_read_port_fv
 memory_map
 flatten
