@@ -31,14 +31,14 @@ module tb_top_smoke;
   logic [31:0] s_axil_wdata = '0;
   logic [3:0] s_axil_wstrb = '0;
   logic s_axil_bvalid;
-  logic s_axil_bready = 1'b0;
+  logic s_axil_bready = 1'b1;  // held high, see reg_write
   logic [1:0] s_axil_bresp;
   logic s_axil_arvalid = 1'b0;
   logic s_axil_arready;
   logic [11:0] s_axil_araddr = '0;
   logic [2:0] s_axil_arprot = '0;
   logic s_axil_rvalid;
-  logic s_axil_rready = 1'b0;
+  logic s_axil_rready = 1'b1;
   logic [31:0] s_axil_rdata;
   logic [1:0] s_axil_rresp;
 
@@ -169,13 +169,15 @@ module tb_top_smoke;
   // ---------------------------------------------------------------------------
   // AXI4-LITE
   // ---------------------------------------------------------------------------
+  // BREADY and RREADY stay high. Dropped at the end of one access and raised
+  // at the start of the next in the same time step, they stayed low, because
+  // Verilator 5.052 can apply the earlier nonblocking write of a task last.
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
     s_axil_awaddr  <= addr;
     s_axil_awvalid <= 1'b1;
     s_axil_wdata   <= data;
     s_axil_wstrb   <= 4'hf;
     s_axil_wvalid  <= 1'b1;
-    s_axil_bready  <= 1'b1;
     fork
       begin
         do @(posedge clk); while (!s_axil_awready);
@@ -189,20 +191,17 @@ module tb_top_smoke;
     while (!s_axil_bvalid) @(posedge clk);
     expect_eq($sformatf("BRESP of write to %03h", addr), s_axil_bresp, RespOkay);
     @(posedge clk);
-    s_axil_bready <= 1'b0;
   endtask
 
   task automatic reg_read(input logic [11:0] addr, output logic [31:0] data);
     s_axil_araddr  <= addr;
     s_axil_arvalid <= 1'b1;
-    s_axil_rready  <= 1'b1;
     do @(posedge clk); while (!s_axil_arready);
     s_axil_arvalid <= 1'b0;
     while (!s_axil_rvalid) @(posedge clk);
     data = s_axil_rdata;
     expect_eq($sformatf("RRESP of read of %03h", addr), s_axil_rresp, RespOkay);
     @(posedge clk);
-    s_axil_rready <= 1'b0;
   endtask
 
   task automatic reg_expect(input logic [11:0] addr, input logic [31:0] expected);
