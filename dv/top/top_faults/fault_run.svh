@@ -1,8 +1,9 @@
 localparam int unsigned OutOfBoundPpm = 10_000;
 localparam int unsigned PoisonPpm = 5_000;
 localparam int unsigned NanRowPpm = 1_000;
-localparam int unsigned MalformedPpm = 10_000;
+localparam int unsigned MalformedPerThousand = 10;
 localparam int unsigned AbortsPerThousand = 10;
+localparam int unsigned UnansweredTimeout = 1500;
 
 // faults planted, and the draws they came from
 int unsigned beats_drawn = 0;
@@ -13,10 +14,18 @@ int unsigned rows_drawn = 0;
 int unsigned rows_nan = 0;
 int unsigned descriptors_malformed = 0;
 int unsigned beats_erred = 0;
+int unsigned beats_unanswered = 0;
 
-// SLVERR and DECERR beats beside the poisoned ones, each at this rate, 0 in
-// the required run
+// Optional faults beside the required ones, 0 in the required run: SLVERR and
+// DECERR beats, each at error_ppm, and beats never answered in time, which end
+// their jobs by the timeout.
 int unsigned error_ppm = 0;
+int unsigned unanswered_ppm = 0;
+
+// The jobs draw from a random stream of their own, so that the job mix
+// depends on the seed alone. The test thread's own draws follow the engine's
+// timing, which changes with the RTL.
+string generator_state;
 
 function automatic bit chance(int unsigned ppm);
   return $urandom_range(999_999) < ppm;
@@ -31,6 +40,9 @@ function automatic void poison_beats(gxa_job job, longint unsigned base, int uns
     end else if (error_ppm != 0 && chance(2 * error_ppm)) begin
       add_fault(job, base + 64 * longint'(b), 64, $urandom_range(1) ? FaultSlverr : FaultDecerr);
       beats_erred++;
+    end else if (unanswered_ppm != 0 && chance(unanswered_ppm)) begin
+      add_fault(job, base + 64 * longint'(b), 64, FaultUnanswered);
+      beats_unanswered++;
     end
   end
 endfunction
@@ -68,7 +80,7 @@ function automatic void poison_descriptor(gxa_job job, int unsigned index);
   poison_beats(job, JobRingBase + 128 * longint'(index % job_size()), 2);
 endfunction
 
-function automatic gxa_job fault_job(int unsigned index, bit abort);
+function automatic gxa_job fault_job(int unsigned index, bit malformed);
   gxa_job job = random_job($sformatf("fault run %0d", index), 128);
   job.d.query_count = 8'($urandom_range(8, 1));
   job.table_chunks  = job.d.nbr_count + 2;
@@ -85,15 +97,25 @@ function automatic gxa_job fault_job(int unsigned index, bit abort);
   if (chance(NanRowPpm)) job.nan_rows++;
   rows_drawn += 2 * job.d.head_count * job.d.nbr_count * job.d.chunk_len;
   rows_nan += job.nan_rows;
-  if (chance(MalformedPpm)) begin
+  if (malformed) begin
     descriptors_malformed++;
     job.corrupt = $urandom_range(DetailOutSize, DetailReserved);
     if (job.corrupt == DetailScaleAlign) job.d.kv_fmt = KvInt8;
   end
-  if (abort) job.abort_after = $urandom_range(600, 1);
   layout_job(job);
   if (job.corrupt == 0) sprinkle_poison(job);
   poison_descriptor(job, index);
+  return job;
+endfunction
+
+function automatic gxa_job next_job(int unsigned index, bit malformed);
+  process self = process::self();
+  string  saved = self.get_randstate();
+  gxa_job job;
+  self.set_randstate(generator_state);
+  job = fault_job(index, malformed);
+  generator_state = self.get_randstate();
+  self.set_randstate(saved);
   return job;
 endfunction
 
@@ -104,14 +126,25 @@ task automatic fault_run(string name, int unsigned default_jobs);
   int unsigned jobs_total = default_jobs;
   int unsigned aborts;
   int unsigned abort_hits = 0;
-  int unsigned abort_jobs[$];
+  int unsigned abort_after[int];  // cycles after the doorbell, by job
+  int unsigned malformed;
+  int unsigned malformed_jobs[$];
   gxa_job jobs[$];
   rd_cfg_t rd;
   wr_cfg_t wr;
 
   void'($value$plusargs("jobs=%d", jobs_total));
   void'($value$plusargs("error_ppm=%d", error_ppm));
+  void'($value$plusargs("unanswered_ppm=%d", unanswered_ppm));
+  begin
+    process self = process::self();
+    string  saved = self.get_randstate();
+    self.srandom($urandom);
+    generator_state = self.get_randstate();
+    self.set_randstate(saved);
+  end
   aborts = (jobs_total * AbortsPerThousand + 999) / 1000;
+  malformed = (jobs_total * MalformedPerThousand + 999) / 1000;
   start_test(name);
   watchdog_limit = 200_000;
   for (int p = 0; p < 2; p++) begin
@@ -122,6 +155,7 @@ task automatic fault_run(string name, int unsigned default_jobs);
     rd.arready_stall = 10;
     rd.rvalid_stall = 10;
     rd.interleave = 1'b1;
+    rd.late_cycles = 4 * UnansweredTimeout;
     u_mem.set_read_config(p, rd);
   end
   wr = wr_cfg_default();
@@ -131,18 +165,25 @@ task automatic fault_run(string name, int unsigned default_jobs);
   wr.bvalid_stall = 10;
   u_mem.set_write_config(wr);
   cpl_return_delay_max = 20;
+  if (unanswered_ppm != 0) reg_write(RegTimeout, UnansweredTimeout);
   enable_rings(4, 3);
   max_inflight = 4;
 
-  // An aborted job leads its group, so that it starts on an idle engine and
-  // most aborts land while it is live.
-  while (abort_jobs.size() < aborts) begin
+  // Aborts and malformed descriptors are drawn as exact counts up front. An
+  // aborted job leads its group, so that it starts on an idle engine and most
+  // aborts land while it is live.
+  while (abort_after.num() < aborts) begin
     int unsigned pick = Regions * $urandom_range((jobs_total - 1) / Regions);
-    if (!(pick inside {abort_jobs})) abort_jobs.push_back(pick);
+    if (!abort_after.exists(pick)) abort_after[pick] = $urandom_range(600, 1);
+  end
+  while (malformed_jobs.size() < malformed) begin
+    int unsigned pick = $urandom_range(jobs_total - 1);
+    if (!(pick inside {malformed_jobs})) malformed_jobs.push_back(pick);
   end
 
   for (int i = 0; i < jobs_total; i++) begin
-    jobs.push_back(fault_job(i, i inside {abort_jobs}));
+    jobs.push_back(next_job(i, i inside {malformed_jobs}));
+    if (abort_after.exists(i)) jobs[$].abort_after = abort_after[i];
     if (jobs.size() == Regions || i == jobs_total - 1) begin
       run_jobs(jobs);
       foreach (jobs[j]) if (jobs[j].abort_hit) abort_hits++;
@@ -159,6 +200,7 @@ task automatic fault_run(string name, int unsigned default_jobs);
   $display("planted: %0d of %0d rows non-finite, %0d of %0d descriptors malformed", rows_nan,
            rows_drawn, descriptors_malformed, jobs_total);
   if (error_ppm != 0) $display("planted: %0d beats with SLVERR or DECERR", beats_erred);
+  if (unanswered_ppm != 0) $display("planted: %0d beats unanswered", beats_unanswered);
   $display("%0d aborts sent, %0d named a live job", aborts, abort_hits);
   report_accuracy(1'b1);
   finish_test();
