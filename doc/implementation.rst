@@ -3,10 +3,13 @@ Implementation
 
 The engine is built for the ASAP7 PDK with one clock of 2.5 ns (400 MHz) and
 every buffer over 4,096 bits in a RAM macro (fakeram7_64x256,
-fakeram7_256x256 and fakeregfile_128x64). The full-size engine is far beyond
+fakeram7_256x256 and fakeregfile_64x64). The full-size engine is far beyond
 the 40,000 cells that our layout runs are sized for, so we synthesize and time
-it at full size and lay it out at the reduced size (``GXA_REDUCED``) or unit
-by unit. Every layout uses the same configuration (``syn/config.mk``) and
+it at full size and lay it out unit by unit. A unit top under 40,000 cells is
+laid out at full size. A larger one is laid out at the reduced size
+(``GXA_REDUCED``), or at the smaller reduced size (``GXA_REDUCED_SMALL``,
+which halves the tile to four tokens) where the reduced build is still too
+large. Every layout uses the same configuration (``syn/config.mk``) and
 constraints (``syn/gxa.sdc``). Which tool runs each step is listed in the
 Tools note of the tools folder.
 
@@ -33,27 +36,22 @@ an answer, fails.
    * - equivalence of the routed netlist with the synthesized RTL
      - the proof ends with "equivalent"
    * - reset of the synthesized netlist from X (``dv/gate/tb_gate_reset``)
-     - every control output (names ending in valid, ready, idle, busy or irq)
-       is known at the end of 16 reset cycles and for 32 cycles after release,
-       with every input held at zero
+     - every control output (names ending in valid, ready, idle, busy or irq,
+       or every output where there is none) is known at the end of 16 reset
+       cycles and for 32 cycles after release, with every input held at zero
 
 Synthesis reports a second timing figure, with ideal clocks and wire loads by
 fan-out, and we list its endpoints below zero. It does not judge the block,
-because it came out far below the routed slack (``gxa_gather``: -292.3 ps
-there, +13.4 ps WC setup after routing).
+because it comes out far below the routed slack (``gxa_gather``: -294.2 ps
+there, +41.2 ps WC setup after routing).
 
 Synthesis copies the RTL it read next to its netlist, and the equivalence
 check proves the routed netlist against that copy. The proof starts from two
 cycles of reset and lets registers merge or move. A block without ``rst_n``
-is compared once both designs have run four cycles. Where the RTL holds an
+is compared once both designs have run four cycles, and a block without a
+clock (``gxa_beat_demux``) is compared as logic alone. Where the RTL holds an
 explicit X, the proof may take any value for it, and the results table says
 so.
-
-The layout optimizes with the WC libraries, fixes hold at both corners with a
-margin of 20 ps, and places macros with a halo of 2 um. Core utilization is
-40%, or 25% for a block with RAM macros, and placement density is 0.6. At 40%
-the router left 661 spacing faults in ``gxa_write_master``, nearly all at the
-macro pins, which lie in line with the macros' own M4 supply stripes.
 
 Constraints
 -----------
@@ -77,8 +75,50 @@ Every port is registered on the far side. Times are in ps.
      - BUFx2_ASAP7_75t_R and 1 fF
 
 The reset comes from the reset synchronizer next to the block, so it gets less
-input delay than data to leave its fan-out tree most of the period. There are
-no timing exceptions.
+input delay than data to leave its fan-out tree most of the period. The beat
+router (``gxa_beat_demux``) has no clock port. Its paths from input to output
+are timed against a virtual ``clk`` of the same period, which leaves them
+1,500 ps between the port delays. There are no timing exceptions.
+
+Port delays are counted from the ideal clock edge, while the clock tree
+reaches the registers 100 to 370 ps later. Every path from an input port into
+a register therefore needs delay cells to meet hold. We tried a virtual port
+clock that takes the block's own tree latency. It has one latency for both
+corners (in ``gxa_sequencer`` 73 ps early from the BC tree and 144 ps late
+from the WC tree), so input hold at WC still failed and output hold at BC
+failed too. After the clock tree 1,711 endpoints missed hold, against 890
+with the ideal edge, and we kept the ideal edge.
+
+Layout settings
+---------------
+
+The layout optimizes with the WC libraries, fixes hold at both corners with a
+margin of 20 ps, and places macros with a halo of 2 um. Placement density is
+0.6. These settings differ by block:
+
+- Core utilization is 40%, or 25% for blocks with RAM macros, for the tile
+  buffer (which has none at the smaller size) and for the sequencer. At 40%
+  the router left 661 spacing faults in ``gxa_write_master``, nearly all at
+  the macro pins. The sequencer's 1,770 pins do not fit around a 40% core.
+- ``gxa_irq`` (nine cells) gets a fixed 16 um core, because a core sized by
+  utilization has no room for the supply ring. ``gxa_beat_demux`` gets an
+  80 um die, because the pin placer needs a perimeter of 264 um for its 2,745
+  pins.
+- ``gxa_read_port`` places its macros with a 10 um halo. With 2 um the macro
+  placer left some pin edges of the 128-row register files used before 2 um
+  from the back of the next macro.
+- After the clock tree, a second hold repair (``syn/cts_hold.tcl``) may add as
+  many buffers as the block needs. The flow's own repair stops at 20% more
+  buffers, which left hold failing at the input ports of ``gxa_query_buf``
+  (-171.7 ps at WC) and ``gxa_sequencer`` (-10.2 ps). It adds nothing where
+  hold is met (``gxa_completion`` came out with the same slacks as before).
+
+The 1R1W RAM wrapper uses fakeregfile_64x64, not fakeregfile_128x64. The
+128-row abstract ends its M4 supply stripes 24 nm from its pins, under the
+M4 end-of-line spacing, and the router left 2,347 violations at the macro
+pins of ``gxa_read_port``. With the 10 um halo it still left 1,328, of which
+1,109 were fixed-spacing faults against those stripes. The 64-row abstract
+keeps 72 nm, and the read port routes clean with 32 of them.
 
 Targets
 -------
@@ -94,23 +134,17 @@ Targets
      - synthesis and timing of every full-size unit top
    * - ``make pnr``
      - the whole flow on every block of the layout list below
-   * - ``make pnr-UNIT``, ``make pnr-reduced-UNIT``
-     - the whole flow on one block, at full or reduced size
+   * - ``make pnr-UNIT``, ``make pnr-reduced-UNIT``, ``make pnr-small-UNIT``
+     - the whole flow on one block, at full, reduced or smaller reduced size
    * - ``make synth-UNIT``, ``make synth-reduced-UNIT``
      - synthesis of one block
+   * - ``make gate-reduced-UNIT``
+     - the reset check alone, on the netlist of ``make synth-reduced-UNIT``
+   * - ``make gate-top``
+     - the gate-level top-level test of the reduced engine
 
 Layout list
 -----------
-
-The unit tops in the table below are laid out at full size, each under
-40,000 cells. The value accumulator is laid out lane by lane
-(``gxa_value_lane``), because its reduced build is far too large (see open
-items). The score array is laid out at the reduced size, where it has 66,017
-cells. That is beyond the 40,000 cells, but the run completed.
-
-Not laid out yet are ``gxa_top`` (see open items), ``gxa_tile_buf`` and
-``gxa_softmax``, which are over 40,000 cells at full size, and the small
-``gxa_csr``, ``gxa_irq``, ``gxa_ring_ctrl`` and ``gxa_beat_demux``.
 
 .. list-table::
    :header-rows: 1
@@ -118,22 +152,37 @@ Not laid out yet are ``gxa_top`` (see open items), ``gxa_tile_buf`` and
    * - block
      - size
      - make target
-   * - gxa_completion, gxa_desc_check, gxa_desc_fetch, gxa_write_master,
-       gxa_gather, gxa_query_buf, gxa_dequant, gxa_sequencer, gxa_read_port,
+   * - gxa_csr, gxa_irq, gxa_ring_ctrl, gxa_completion, gxa_desc_check,
+       gxa_desc_fetch, gxa_write_master, gxa_read_port, gxa_gather,
+       gxa_query_buf, gxa_dequant, gxa_sequencer, gxa_beat_demux,
        gxa_normalizer
      - full
      - ``make pnr-UNIT``
    * - gxa_value_lane (one lane of the value accumulator)
      - full
      - ``make pnr-gxa_value_lane``
-   * - gxa_score_array
+   * - gxa_score_array, gxa_softmax, gxa_value_acc
      - reduced
-     - ``make pnr-reduced-gxa_score_array``
+     - ``make pnr-reduced-UNIT``
+   * - gxa_tile_buf
+     - smaller reduced
+     - ``make pnr-small-gxa_tile_buf``
+
+The tile buffer has 51,506 cells at full size. Its reduced build is larger
+still (69,160 cells), because tiles of eight tokens fall under the 4,096 bits
+that go to a macro and are built from flops, so it is laid out at the smaller
+reduced size. The score array had 65,656 cells at the reduced size and
+65,529 at the smaller one, in synthesis of the same RTL. Its size follows the
+query and dimension lanes, which the smaller size keeps, so it is laid out at
+the reduced size above the 40,000 cells. The softmax has 106,802 cells at full size and 29,219 at the reduced
+size. The value accumulator has 257,597 cells at the reduced size and is laid
+out there, because no package size shrinks it (see open items).
 
 Results
 -------
 
-Synthesis at the slow corner, 2.5 ns. Cells include the RAM macros.
+Synthesis at the slow corner, 2.5 ns, of each block at the size it is laid
+out at. Cells include the RAM macros.
 
 .. list-table::
    :header-rows: 1
@@ -151,21 +200,21 @@ Synthesis at the slow corner, 2.5 ns. Cells include the RAM macros.
      - 0
      - +729
      - 631.4
-     - ``make synth-gxa_csr``
+     - ``make pnr-gxa_csr``
    * - gxa_irq
      - 9
      - 2
      - 0
      - +1382
      - 1450.9
-     - ``make synth-gxa_irq``
+     - ``make pnr-gxa_irq``
    * - gxa_ring_ctrl
      - 726
      - 65
      - 0
      - +2
      - 17.2
-     - ``make synth-gxa_ring_ctrl``
+     - ``make pnr-gxa_ring_ctrl``
    * - gxa_completion
      - 3,892
      - 889
@@ -188,74 +237,46 @@ Synthesis at the slow corner, 2.5 ns. Cells include the RAM macros.
      - 69.9
      - ``make pnr-gxa_desc_check``
    * - gxa_write_master
-     - 15,988
-     - 4,152
-     - 8
-     - +17
-     - -74.0
+     - 15,837
+     - 4,169
+     - 16
+     - +13
+     - -68.3
      - ``make pnr-gxa_write_master``
    * - gxa_read_port
-     - 35,025
-     - 9,356
-     - 16
-     - +40
-     - -479.8
+     - 35,643
+     - 9,396
+     - 32
+     - +3
+     - -948.2
      - ``make pnr-gxa_read_port``
    * - gxa_gather
-     - 31,509
-     - 6,719
+     - 31,395
+     - 6,729
      - 0
      - +1
-     - -292.3
+     - -294.2
      - ``make pnr-gxa_gather``
    * - gxa_query_buf
      - 11,700
-     - 2,275
+     - 2,283
      - 8
      - +114
      - 827.4
      - ``make pnr-gxa_query_buf``
    * - gxa_dequant
-     - 12,438
-     - 2,144
+     - 11,394
+     - 2,113
      - 2
-     - +58
-     - 522.4
+     - +167
+     - 430.5
      - ``make pnr-gxa_dequant``
-   * - gxa_tile_buf
-     - 51,506
-     - 11,022
-     - 32
-     - +316
-     - -12.5
-     - ``make synth-gxa_tile_buf``
-   * - gxa_softmax
-     - 106,802
-     - 16,256
-     - 3
-     - +0
-     - -496.2
-     - ``make synth-gxa_softmax``
-   * - gxa_normalizer
-     - 39,318
-     - 4,977
-     - 0
-     - +3
-     - -270.1
-     - ``make pnr-gxa_normalizer``
-   * - gxa_value_lane
-     - 2,971
-     - 201
-     - 0
-     - +8
-     - -116.1
-     - ``make pnr-gxa_value_lane``
    * - gxa_sequencer
-     - 3,429
+     - 3,433
      - 1,049
      - 0
-     - +1087
-     - 1020.0
+     - +841
+     - 768.0
      - ``make pnr-gxa_sequencer``
    * - gxa_beat_demux
      - 2,201
@@ -263,14 +284,95 @@ Synthesis at the slow corner, 2.5 ns. Cells include the RAM macros.
      - 0
      - +1192
      - 1289.3
-     - ``make synth-gxa_beat_demux``
-   * - gxa_score_array (reduced)
-     - 66,017
-     - 11,956
+     - ``make pnr-gxa_beat_demux``
+   * - gxa_normalizer
+     - 38,547
+     - 4,977
      - 0
-     - +2
-     - -326.7
+     - +14
+     - -218.9
+     - ``make pnr-gxa_normalizer``
+   * - gxa_value_lane
+     - 2,794
+     - 203
+     - 0
+     - +0
+     - -129.0
+     - ``make pnr-gxa_value_lane``
+   * - gxa_tile_buf (smaller reduced)
+     - 38,755
+     - 11,049
+     - 0
+     - +502
+     - 572.5
+     - ``make pnr-small-gxa_tile_buf``
+   * - gxa_softmax (reduced)
+     - 29,219
+     - 5,156
+     - 0
+     - +1
+     - -147.7
+     - ``make pnr-reduced-gxa_softmax``
+   * - gxa_score_array (reduced)
+     - 64,954
+     - 11,994
+     - 0
+     - +6
+     - -239.1
      - ``make pnr-reduced-gxa_score_array``
+   * - gxa_value_acc (reduced)
+     - 257,597
+     - 24,949
+     - 0
+     - +3
+     - -470.9
+     - ``make pnr-reduced-gxa_value_acc``
+
+Full-size synthesis of the engine and of the two largest units, from the
+full-size runs at the slow corner.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - cells
+     - registers
+     - macros
+     - slack, estimate (ps)
+     - slack, ideal clocks (ps)
+     - make target
+   * - gxa_top (full)
+     - 4,543,502
+     - 449,081
+     - 131
+     - -2
+     - -1673.9
+     - ``make synth``
+   * - gxa_score_array (full)
+     - 867,618
+     - 152,339
+     - 0
+     - -110
+     - -521.2
+     - ``make synth-gxa_score_array``
+   * - gxa_value_acc (full)
+     - 3,248,400
+     - 217,014
+     - 4
+     - -312
+     - -719.1
+     - ``make synth-gxa_value_acc``
+
+These three are built at medium effort, with the value lane and the sum tree
+synthesized once and placed at every instance, because built flat the
+full-size engine outgrew the memory of the machine (stopped at 12.1 GB after
+16 minutes). With modules built apart, synthesis takes its layout estimate
+from a timing of the whole with longer wires, so these figures are harsher
+than those of the flat units and moved by tens of ps between runs of nearly
+the same RTL (-71, -48 and -110 ps for the score array). All three miss the
+clock by that estimate. The macros of ``gxa_top`` are 47 fakeram7_64x256, 4
+fakeram7_256x256 and 80 fakeregfile_64x64. The value accumulator figure is
+from RTL before its latest lane register change and was not run again.
 
 Layout and sign-off. Slack is from the routed block with extracted
 parasitics. The equivalence column says where the RTL holds an explicit X and
@@ -289,6 +391,36 @@ the proof took it as a free value (``dont_care``).
      - equivalence
      - reset from X
      - make target
+   * - gxa_csr
+     - 1035.9
+     - 29.3
+     - 1539.4
+     - 25.3
+     - 0
+     - 0
+     - equivalent, dont_care
+     - known
+     - ``make pnr-gxa_csr``
+   * - gxa_irq
+     - 1396.3
+     - 51.1
+     - 1451.8
+     - 42.6
+     - 0
+     - 0
+     - equivalent
+     - known
+     - ``make pnr-gxa_irq``
+   * - gxa_ring_ctrl
+     - 204.0
+     - 23.3
+     - 865.4
+     - 21.6
+     - 0
+     - 0
+     - equivalent
+     - known
+     - ``make pnr-gxa_ring_ctrl``
    * - gxa_completion
      - 822.7
      - 23.4
@@ -299,161 +431,215 @@ the proof took it as a free value (``dont_care``).
      - equivalent, dont_care
      - known
      - ``make pnr-gxa_completion``
-   * - gxa_desc_check
-     - 619.6
-     - 80.4
-     - 1410.9
-     - 34.9
-     - 0
-     - 0
-     - equivalent
-     - known
-     - ``make pnr-gxa_desc_check``
    * - gxa_desc_fetch
-     - 1294.5
-     - 47.3
-     - 1398.1
-     - 27.1
+     - 1292.3
+     - 37.9
+     - 1395.3
+     - 25.4
      - 0
      - 0
      - equivalent
      - known
      - ``make pnr-gxa_desc_fetch``
+   * - gxa_desc_check
+     - 620.5
+     - 81.2
+     - 1375.5
+     - 35.4
+     - 0
+     - 0
+     - equivalent
+     - known
+     - ``make pnr-gxa_desc_check``
    * - gxa_write_master
-     - 125.8
-     - 52.8
-     - 1040.5
-     - 19.4
+     - 129.9
+     - 75.8
+     - 1047.9
+     - 18.0
+     - 0
+     - 0
+     - equivalent
+     - known
+     - ``make pnr-gxa_write_master``
+   * - gxa_read_port
+     - 411.2
+     - 55.5
+     - 1142.4
+     - 14.2
      - 0
      - 0
      - equivalent, dont_care
-     - not run, no macro model
-     - ``make pnr-gxa_write_master``
-   * - gxa_read_port
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - not reached
-     - 2,347 left
-     - not run
-     - not run
+     - known
      - ``make pnr-gxa_read_port``
    * - gxa_gather
-     - 13.4
-     - 68.6
-     - 981.9
-     - 30.7
+     - 41.2
+     - 65.0
+     - 909.4
+     - 29.0
      - 0
      - 0
      - equivalent, dont_care
      - known
      - ``make pnr-gxa_gather``
    * - gxa_query_buf
-     - 562.7
-     - -171.7
-     - 1339.7
-     - -96.1
-     - 0
-     - 0
-     - not run
-     - not run
-     - ``make pnr-gxa_query_buf``
-   * - gxa_dequant
-     - 1300.2
-     - 79.3
-     - 1407.2
-     - 25.2
-     - 0
-     - 0
-     - equivalent
-     - not run, no macro model
-     - ``make pnr-gxa_dequant``
-   * - gxa_sequencer
-     - 1164.1
-     - -10.2
-     - 1332.7
-     - -1.3
-     - 0
-     - 0
-     - not run
-     - not run
-     - ``make pnr-gxa_sequencer``
-   * - gxa_normalizer
-     - 39.7
-     - 71.1
-     - 1059.3
-     - 29.4
+     - 700.3
+     - 81.0
+     - 1388.5
+     - 37.4
      - 0
      - 0
      - equivalent
      - known
-     - ``make pnr-gxa_normalizer``
-   * - gxa_value_lane
-     - 186.7
-     - 28.9
-     - 1115.1
-     - 27.2
+     - ``make pnr-gxa_query_buf``
+   * - gxa_dequant
+     - 1325.1
+     - 52.9
+     - 1442.2
+     - 13.7
      - 0
      - 0
      - equivalent
-     - not run, no reset port
-     - ``make pnr-gxa_value_lane``
-   * - gxa_score_array (reduced)
-     - 106.0
-     - 59.4
-     - 1129.6
-     - 22.9
+     - known
+     - ``make pnr-gxa_dequant``
+   * - gxa_sequencer
+     - 1137.2
+     - 40.2
+     - 1322.3
+     - 26.9
      - 0
      - 0
      - equivalent, dont_care
-     - X on an output
+     - known
+     - ``make pnr-gxa_sequencer``
+   * - gxa_beat_demux
+     - 1215.0
+     - 32.9
+     - 1363.6
+     - 26.2
+     - 0
+     - 0
+     - equivalent
+     - known
+     - ``make pnr-gxa_beat_demux``
+   * - gxa_normalizer
+     - 26.2
+     - 70.6
+     - 1053.5
+     - 28.7
+     - 0
+     - 0
+     - equivalent, dont_care
+     - known
+     - ``make pnr-gxa_normalizer``
+   * - gxa_value_lane
+     - 205.3
+     - 26.7
+     - 1136.7
+     - 25.7
+     - 0
+     - 0
+     - equivalent, dont_care
+     - cannot run, no reset port
+     - ``make pnr-gxa_value_lane``
+   * - gxa_tile_buf (smaller reduced)
+     - 977.9
+     - 74.3
+     - 1258.4
+     - 35.2
+     - 0
+     - 0
+     - equivalent
+     - known
+     - ``make pnr-small-gxa_tile_buf``
+   * - gxa_softmax (reduced)
+     - 190.8
+     - 65.6
+     - 1217.1
+     - 27.5
+     - 0
+     - 0
+     - equivalent, dont_care
+     - known
+     - ``make pnr-reduced-gxa_softmax``
+   * - gxa_score_array (reduced)
+     - 289.6
+     - 67.0
+     - 1163.5
+     - 30.4
+     - 0
+     - 0
+     - equivalent, dont_care
+     - known
      - ``make pnr-reduced-gxa_score_array``
+   * - gxa_value_acc (reduced)
+     - 37.4
+     - 56.2
+     - 915.9
+     - 25.4
+     - 0
+     - 0
+     - equivalent, dont_care
+     - known
+     - ``make pnr-reduced-gxa_value_acc``
+
+
+Gate-level top-level test
+-------------------------
+
+``make gate-top`` synthesizes the reduced ``gxa_top`` at medium effort, since
+the netlist is only simulated, and runs ``dv/gate/tb_gate_top`` on it with the
+PDK's cell models and our RAM macro models (``dv/gate``), without timing. The
+simulator starts every register and RAM of the netlist at X. The testbench
+holds reset for 16 cycles and requires every valid and ready output of the
+AXI4-Lite, read and write ports and ``irq`` to be low at its end and known
+from then on. It then programs the rings and runs two jobs within the
+reduced limits, checking the completion records, counters, interrupt and
+output against the reference model in its reduced mode.
+
+.. list-table::
+   :header-rows: 1
+
+   * - netlist
+     - job
+     - cycles
+     - result
+     - make target
+   * - reduced ``gxa_top``, 624,625 cells, 101,594 registers, 32
+       fakeregfile_64x64 and 0 fakeram macros
+     - BF16, 2 queries, 2 heads, d 32, 2 neighbors of 8 tokens
+     - 248
+     - status 0, 128 elements match
+     - ``make gate-top``
+   * -
+     - FP32 output, 3 queries, 1 head, d 32, 3 neighbors of 5 tokens
+     - 198
+     - status 0, 96 elements match
+     - ``make gate-top``
+
+Every control output was known from the end of reset. The same testbench
+passes on the reduced RTL with the same cycle counts.
 
 Open items
 ----------
 
-These are failures or steps not yet run, each with its cause. None of them is
+These are failures, gaps or weaknesses, each with its cause. None of them is
 waived.
 
-- ``make synth`` fails. ``gxa_top`` elaborates, but synthesis refuses
-  ``query_bank`` in ``gxa_score_array`` as a 32,768-bit memory outside the RAM
-  wrapper. The array is read whole every cycle, so it is meant to be flops.
-  Declared as a packed array it would be built as registers.
-- The reduced ``gxa_top`` does not synthesize (``tools/synth.sh`` run by hand
-  with the words of ``make synth-reduced-gxa_top``). In the reduced build the
-  data RAM of ``gxa_read_port`` holds 16,384 bits, which is over the flop limit but is no
-  multiple of the fakeregfile_128x64 depth, so it maps neither to a macro nor
-  to flops.
-- The reduced build is too large to lay out ``gxa_top`` in one run here, so the
-  top level will go unit by unit. The reduced ``gxa_value_acc`` alone has
-  251,154 cells (``tools/synth.sh`` run by hand with the words of
-  ``make synth-reduced-gxa_value_acc``).
-- The full-size synthesis of ``gxa_value_acc`` was stopped unfinished after
-  25 minutes on two threads, so it has no full-size figure.
-- ``gxa_query_buf`` and ``gxa_sequencer`` miss hold after routing, on paths
-  from input ports straight into flops. The propagated clock reaches those
-  flops up to 300 ps late at WC, against an input minimum delay of 40 ps from
-  an ideal clock, and hold repair stopped at its buffer limit. This is
-  pessimistic for a neighbour on the same clock tree. Launching the port
-  delays from a virtual clock with a fixed source latency (tried by hand on
-  ``gxa_sequencer``) moved the failure to output hold instead, so the latency of that clock has to follow the tree
-  depth of the block at each corner. Equivalence and the reset check were not
-  run on these two blocks because their targets stopped at sign-off.
-- ``gxa_read_port`` does not route. With its 16 fakeregfile_128x64 macros the
-  router left 2,347 violations even at 25% utilization, mostly spacing faults
-  on M4. All but two of those in its DRC report lie within 1 um of a macro.
-  Extraction then refused the layout, so the block has no sign-off figures. The macro pins lie in
-  line with the macros' own M4 supply stripes. Placement of the macros by a
-  script of our own, with the pin edges facing open channels, is the next
-  thing to try.
-- The reset check from X cannot run on blocks with RAM macros
-  (``gxa_write_master``, ``gxa_dequant``), because there is no simulation model
-  of the macros yet. It cannot run on ``gxa_value_lane`` either, which has no
-  reset and no control outputs.
-- The reset check fails on the reduced ``gxa_score_array``:
-  ``score_out.token_valid`` stays X after reset while ``score_out.valid`` is
-  low. It is a flag of the beat, not a handshake, but the check counts every
-  output whose name ends in valid.
-- Only the synthesized netlist is run from X. No top-level test has been run on
-  a netlist.
+- ``gxa_value_acc`` is laid out at the reduced size with 257,597 cells, six
+  times the 40,000 cells that layout runs are sized for. No package size
+  shrinks it, because it needs at least 32 dimension lanes (32 FP32 values a
+  RAM row) and two query lanes, which make the 64 lanes of the reduced build.
+  The run passed every step.
+- ``gxa_value_lane`` has registers but no ``rst_n`` and no control outputs,
+  so the reset check cannot run on it and fails. The lanes sit inside
+  ``gxa_value_acc``, whose reset check passes on its own outputs.
+- The score array is laid out at 64,954 cells, above the 40,000 cells that
+  layout runs are sized for, because no package size shrinks it (see Layout
+  list).
+- Port delays count from the ideal clock edge, so every path from an input
+  port carries hold buffers for the whole tree latency, which is pessimistic
+  for a neighbour on the same tree. ``gxa_query_buf`` got about 13,000 hold
+  buffers. Its tree has a skew of 181 ps at WC (131.8 to 312.5 ps, 3 to 7
+  levels), the largest of any block, and we have not looked into the cause.
+  A port clock that follows the tree would need a latency for each corner,
+  which one constraint file cannot give.

@@ -43,11 +43,10 @@ export CORE_UTILIZATION = 40
 endif
 export PLACE_DENSITY = 0.60
 
-# The read port holds sixteen fakeregfile_128x64, each with 212 pins along
-# one 33.6 um edge on M4. With a 2 um halo the macro placer left some pin
-# edges 2 um from the back of the next macro, and the router left 2,347
-# violations at the macro pins. A 10 um halo keeps a channel of at least
-# 10 um in front of every pin edge.
+# The read port holds 32 register files, each with 208 pins along one edge
+# on M4. With a 2 um halo the macro placer left some pin edges of the
+# 128-row files used before 2 um from the back of the next macro. A 10 um
+# halo keeps a wide channel in front of every pin edge.
 ifeq ($(DESIGN_NAME),gxa_read_port)
 export MACRO_PLACE_HALO = 10 10
 endif
