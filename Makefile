@@ -73,6 +73,8 @@ $(BUILD)/lint/%.ok: FORCE
 	$(LINT_VERILATOR) +define+GXA_REDUCED rtl/lint.vlt -f $(RTL_LIST) --top-module $*
 	$(LINT_SLANG) -f $(RTL_LIST) --top $*
 	$(LINT_SLANG) -DGXA_REDUCED -f $(RTL_LIST) --top $*
+	$(LINT_VERILATOR) +define+GXA_REDUCED_SMALL rtl/lint.vlt -f $(RTL_LIST) --top-module $*
+	$(LINT_SLANG) -DGXA_REDUCED_SMALL -f $(RTL_LIST) --top $*
 	@touch $@
 
 # ELABORATION
