@@ -169,9 +169,10 @@ module tb_top_smoke;
   // ---------------------------------------------------------------------------
   // AXI4-LITE
   // ---------------------------------------------------------------------------
-  // BREADY and RREADY stay high. Dropped at the end of one access and raised
-  // at the start of the next in the same time step, they stayed low, because
-  // Verilator 5.052 can apply the earlier nonblocking write of a task last.
+  // BREADY and RREADY stay high. A task that drops one at the end of an access
+  // and raises it at the start of the next in the same time step can leave it
+  // low, because under Verilator 5.052 the earlier nonblocking write can land
+  // last.
   task automatic reg_write(input logic [11:0] addr, input logic [31:0] data);
     s_axil_awaddr  <= addr;
     s_axil_awvalid <= 1'b1;
