@@ -8,7 +8,7 @@ module gxa_value_lane
     input logic clk,
 
     // MODE
-    input logic max_mode,  // pooled max: fold with max instead of add
+    input logic max_mode_next,  // pooled max: fold with max instead of add
 
     // PRODUCT STAGE
     input fp32_t prob,
@@ -35,6 +35,7 @@ module gxa_value_lane
 
   fp32_t identity;
   fp32_t product;
+  logic  max_mode;
   logic  mac_first;  // start the even partial from the hold register
   logic  mac_second;  // start the odd partial from the identity
   logic  gate_q;
@@ -48,6 +49,11 @@ module gxa_value_lane
   fp32_t max_a;
   fp32_t add_a;
   fp32_t add_b;
+
+  // The mode is registered in every lane, one flop feeding all 1,024 being too
+  // slow. The extra cycle is safe because the descriptor holds still over a
+  // job and its first product reaches the lanes several cycles after the start.
+  always_ff @(posedge clk) max_mode <= max_mode_next;
 
   // -0 leaves every sum unchanged, including -0 itself
   assign identity = max_mode ? Fp32NegInf : 32'h8000_0000;

@@ -34,7 +34,7 @@ module tb_value_lane;
 
   gxa_value_lane u_lane (
       .clk           (clk),
-      .max_mode      (max_mode),
+      .max_mode_next (max_mode),
       .prob          (prob),
       .value         (value),
       .gate          (gate),
