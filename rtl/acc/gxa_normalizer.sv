@@ -174,18 +174,29 @@ module gxa_normalizer
     end
   end
 
+  // The beat address is added up a stage early, beside the multiply, because
+  // the 64-bit sum did not fit behind the output select. A BF16 beat starts
+  // at its even segment.
+  logic [OffsetW-1:0] next_offset;
+  logic [AxiAddrW-1:0] last_addr;
+  logic unused_last_offset;
+
+  assign next_offset = bf16_out ? beat_pipe[Depth-2].offset - OffsetW'(AxiDataW / 16) :
+      beat_pipe[Depth-2].offset;
+  assign unused_last_offset = ^last_beat.offset;
+
+  always_ff @(posedge clk) begin
+    if (advance) last_addr <= job_desc.out_base + AxiAddrW'(next_offset);
+  end
+
   always_ff @(posedge clk) begin
     if (advance && last_valid && bf16_out && !last_beat.odd_segment) low_half_q <= low_half;
     if (advance && emit) begin
       out.slot <= job_slot;
       out.job_last <= last_beat.job_last;
-      if (bf16_out) begin
-        out.data <= {low_half, low_half_q};
-        out.addr <= job_desc.out_base + AxiAddrW'(last_beat.offset - 32'(AxiDataW / 16));
-      end else begin
-        out.data <= element_fp32;
-        out.addr <= job_desc.out_base + AxiAddrW'(last_beat.offset);
-      end
+      out.addr <= last_addr;
+      if (bf16_out) out.data <= {low_half, low_half_q};
+      else out.data <= element_fp32;
     end
   end
 
