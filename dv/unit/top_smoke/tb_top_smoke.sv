@@ -388,8 +388,11 @@ module tb_top_smoke;
       $display("ERROR %s: %0d output elements fail the reference check", name, failures);
     end
 
-    // a few cycles for the interrupt and counters behind the record
-    repeat (4) @(posedge clk);
+    // The tail, counters and interrupt move when the record's write response
+    // returns, which the memory model can hold back for many cycles after the
+    // record is visible.
+    for (int wait_cycles = 0; wait_cycles < 1000 && !irq; wait_cycles++) @(posedge clk);
+    repeat (2) @(posedge clk);
     reg_expect(RegCplTail, records_seen % (1 << RingLog2));
     reg_expect(RegCntJobs, records_seen);
     reg_expect(RegCntErrors, 0);
