@@ -50,10 +50,16 @@ KNOWN_FAIL := top_limit_small_values
 # these start from a random state of the whole design or of the unit
 $(BUILD)/test/top_random.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_top
 $(BUILD)/test/score_array.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_score_array
-COVERAGE_RANDOM_STATE := top_random score_array
-# the fault runs as well, in one thread to save CPU time on a shared machine
+COVERAGE_RANDOM_STATE := top_random score_array top_faults_slice
+# The longest top-level runs measure figures and add under 0.3% to coverage,
+# so they run in the simulator only, to keep CI on two cores under two hours.
+COVERAGE_SKIP := top_limit_counts top_faults_slice top_limit_tokens top_limit_heads top_util \
+  top_random
+# every test in one thread, since make runs them side by side
+SIM_FLAGS += $(SIM_ONE_THREAD)
+# the fault runs start from a random state as well
 $(BUILD)/test/top_faults.status $(BUILD)/test/top_faults_slice.status: \
-  SIM_FLAGS += $(SIM_ONE_THREAD) $(SIM_RANDOM_STATE) gxa_top
+  SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_top
 
 # the reference model's cross-check against an independent NumPy implementation
 MODEL_TESTS := crosscheck
@@ -225,7 +231,7 @@ $(BUILD)/syn-gate/gxa_top/gxa_top.v: $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
 	SYNTH_EFFORT=medium tools/synth.sh gxa_top $(BUILD)/syn-gate/gxa_top syn/gxa.sdc \
 	  $(SYNTH_DEFINES),GXA_REDUCED $(RTL_LIST) || test -f $@
 
-# COVERAGE in Verilator, outside CI until the top-level testbench builds in time
+# COVERAGE in Verilator over the unit and top-level tests, less COVERAGE_SKIP
 coverage:
 	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/coverage.sh
 
