@@ -130,8 +130,9 @@ run that covers the case. A test named here but not yet in the suite is marked
      - medium
      - The rescaled addend is computed from the hold register in the cycle
        before the first multiply-accumulate.
-     - synth-slices (value lane +825 ps at 2.5 ns, slow corner); the full
-       value accumulator is not yet timed
+     - synth-slices (value lane +825 ps at 2.5 ns, slow corner);
+       synth-gxa_value_acc at full size, where no accumulate loop path is
+       among the failing ones
    * - SR-1
      - The score array starts a tile on its key half alone. A value row that
        returns SLVERR after group 0 was scored is counted in l by group 0 but

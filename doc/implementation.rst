@@ -356,11 +356,11 @@ full-size runs at the slow corner.
      - -521.2
      - ``make synth-gxa_score_array``
    * - gxa_value_acc (full)
-     - 3,248,400
-     - 217,014
+     - 3,290,362
+     - 222,150
      - 4
-     - -312
-     - -719.1
+     - -244
+     - -1163.3
      - ``make synth-gxa_value_acc``
 
 These three are built at medium effort, with the value lane and the sum tree
@@ -371,8 +371,12 @@ from a timing of the whole with longer wires, so these figures are harsher
 than those of the flat units and moved by tens of ps between runs of nearly
 the same RTL (-71, -48 and -110 ps for the score array). All three miss the
 clock by that estimate. The macros of ``gxa_top`` are 47 fakeram7_64x256, 4
-fakeram7_256x256 and 80 fakeregfile_64x64. The value accumulator figure is
-from RTL before its latest lane register change and was not run again.
+fakeram7_256x256 and 80 fakeregfile_64x64. The score array figure is from RTL
+before the value lane and fold register changes, which do not touch it. The
+worst path of ``gxa_top`` ends on a value lane's output. The value
+accumulator's worst path runs from its tile data input, with 500 ps of input
+delay, into the one-stage value x scale multiply, and the score array's from
+the factor into the one-stage dot x factor multiply.
 
 Layout and sign-off. Slack is from the routed block with extracted
 parasitics. The equivalence column says where the RTL holds an explicit X and

@@ -220,6 +220,69 @@ hit count of each, summed over every bound instance and every test.
 A cover point that no test reaches is reported as unmet and fails the target,
 and so does a point that no build elaborated.
 
+Formal proofs
+-------------
+
+``make formal`` proves the completion ordering (see the completion's own
+harness) and the read port. The read port harness (dv/formal/read_port) drives
+one port with a free client, a free memory and free drops. The client may
+offer any request at any time and holds it until taken. The memory answers
+owed IDs in any order, one beat a cycle, including a late answer on an ID
+that the port holds after a timeout, and may send a stray beat on an ID
+outside the pool or on one that neither it nor the port has outstanding. A
+drop may rise in any cycle and is held until ``slot_busy`` falls. The timer's
+compare is a free input, so a timeout may fire in any cycle that the port
+allows. Two bursts, X and a later Y, are chosen freely and carry a color in
+their tag and address, and the memory returns the color and the beat index in
+the data, so every pair of bursts is covered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - checker property
+     - result
+   * - X is delivered once, beat by beat in order, with its own data, and not
+       at all once its slot is dropped or it has timed out; Y is delivered
+       only after X has gone whole, was dropped or timed out unseen
+     - a_beat_in_order, a_nothing_lost, a_no_dropped_beat, a_beat_order
+     - unbounded at 4 IDs and 4 slots, 2 and 4, 4 and 2, and 2 and 2
+   * - an ID owed by the memory, a held one included, is not reissued
+     - a_id_not_reused
+     - unbounded at all four sizes
+   * - a stray beat reaches neither a client nor the data RAM and is reported
+       on ``stray_beat``; a late beat on a held ID is discarded; the data RAM
+       takes a beat only into the slot of its own burst
+     - a_stray_discarded, a_owed_not_stray, a_late_beat_discarded,
+       a_land_in_own_slot
+     - unbounded at all four sizes
+   * - bursts reach the AR channel in issue order, once, and never for a
+       dropped request
+     - a_ar_in_issue_order
+     - unbounded at all four sizes
+   * - a timeout names a burst before any of its beats has left, or the
+       waiting request
+     - a_timeout_names_open
+     - unbounded at all four sizes
+   * - a finished head that is not dropped offers its first beat within 4
+       cycles while the client is ready and no slot is dropped
+     - a_head_progress
+     - unbounded at all four sizes
+   * - a dropped job slot leaves the port (``slot_busy`` low) within 32 cycles
+       while the memory answers every owed ID, the AR channel and the client
+       within 4 cycles
+     - a_drop_drains (Slots x 16 + 16 cycles)
+     - unbounded at 2 and 2 (32 cycles), and at 4 and 4 (64 cycles) outside CI
+
+The order and bus proofs are k-induction of depth 6 with the harness's
+lemmas, invariants that tie the ring, the ID table, the AR skid buffer, the
+data RAM, the output queue and the memory together and are proved with the
+checks. The drain proofs are k-induction of depth 34 at 2 and 2 and 66 at 4 and 4,
+and take the other checks as given, because these hold for every environment and the fair one is a
+subset. A cover run of depth 24 at 2 and 2 reaches a late beat on a held ID,
+a stray on the ID being issued, Y after a partly delivered X was dropped, Y
+after X timed out, and an AR accepted after X timed out.
+
 Exclusions
 ----------
 
