@@ -629,6 +629,13 @@ Open items
 These are failures, gaps or weaknesses, each with its cause. None of them is
 waived.
 
+- Three late timing changes landed after the layout runs of their blocks and
+  were not laid out again: the value lane registers its own phase and
+  pooled-max controls and the value accumulator registers the selected row
+  before its fold adders (``gxa_value_lane``, reduced ``gxa_value_acc``), and
+  the normalizer adds its output address a stage early (``gxa_normalizer``).
+  The gate-level top-level test also ran on a netlist from before them.
+
 - ``gxa_value_acc`` is laid out at the reduced size with 257,597 cells, six
   times the 40,000 cells that layout runs are sized for. No package size
   shrinks it, because it needs at least 32 dimension lanes (32 FP32 values a
