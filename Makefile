@@ -155,6 +155,7 @@ formal-drain-4x4:
 	cd dv/formal/read_port && $(FORMAL) -f --prefix $(abspath $(BUILD))/formal/read_port read_port.sby drain_4x4
 
 # RELEASE FLOW, outside CI
+comma := ,
 SYNTH_DEFINES := GXA_ASAP7_MACROS
 SYNTH_UNITS := gxa_csr gxa_irq gxa_ring_ctrl gxa_completion gxa_desc_fetch gxa_desc_check \
   gxa_write_master gxa_read_port gxa_gather gxa_query_buf gxa_dequant gxa_tile_buf \
@@ -192,34 +193,29 @@ pnr:
 	@$(MAKE) -k --no-print-directory $(addprefix pnr-,$(PNR_FULL)) \
 	  $(addprefix pnr-reduced-,$(PNR_REDUCED)) $(addprefix pnr-small-,$(PNR_SMALL))
 
+# BLOCK FLOW of $* in the build folders ending in $(1), with the defines $(2).
 # Layout goes on after a timing miss in synthesis, because sign-off times the
 # routed block; a synthesis run that fails leaves no netlist.
+define block_flow
+	tools/synth.sh $* $(BUILD)/syn$(1)/$* syn/gxa.sdc $(2) $(RTL_LIST) || test -f $(BUILD)/syn$(1)/$*/$*.v
+	tools/pnr.sh $* $(BUILD)/pnr$(1)/$* $(BUILD)/syn$(1)/$*/$*.v
+	$(EQUIV_RUN) $* $(BUILD)/eq$(1)/$* $(BUILD)/pnr$(1)/$*/results/asap7/$*/base/6_final.v \
+	  $(BUILD)/syn$(1)/$*/stages $(2) $(BUILD)/syn$(1)/$*/sources.f
+	tools/gatesim.sh $* $(BUILD)/syn$(1)/$*/$*.v $(BUILD)/gate$(1)/$*
+endef
+
 pnr-reduced-%:
-	tools/synth.sh $* $(BUILD)/syn-reduced/$* syn/gxa.sdc $(SYNTH_DEFINES),GXA_REDUCED $(RTL_LIST) || \
-	  test -f $(BUILD)/syn-reduced/$*/$*.v
-	tools/pnr.sh $* $(BUILD)/pnr-reduced/$* $(BUILD)/syn-reduced/$*/$*.v
-	$(EQUIV_RUN) $* $(BUILD)/eq-reduced/$* $(BUILD)/pnr-reduced/$*/results/asap7/$*/base/6_final.v \
-	  $(BUILD)/syn-reduced/$*/stages $(SYNTH_DEFINES),GXA_REDUCED $(BUILD)/syn-reduced/$*/sources.f
-	tools/gatesim.sh $* $(BUILD)/syn-reduced/$*/$*.v $(BUILD)/gate-reduced/$*
+	$(call block_flow,-reduced,$(SYNTH_DEFINES)$(comma)GXA_REDUCED)
 
 pnr-small-%:
-	tools/synth.sh $* $(BUILD)/syn-small/$* syn/gxa.sdc $(SYNTH_DEFINES),GXA_REDUCED_SMALL $(RTL_LIST) || \
-	  test -f $(BUILD)/syn-small/$*/$*.v
-	tools/pnr.sh $* $(BUILD)/pnr-small/$* $(BUILD)/syn-small/$*/$*.v
-	$(EQUIV_RUN) $* $(BUILD)/eq-small/$* $(BUILD)/pnr-small/$*/results/asap7/$*/base/6_final.v \
-	  $(BUILD)/syn-small/$*/stages $(SYNTH_DEFINES),GXA_REDUCED_SMALL $(BUILD)/syn-small/$*/sources.f
-	tools/gatesim.sh $* $(BUILD)/syn-small/$*/$*.v $(BUILD)/gate-small/$*
+	$(call block_flow,-small,$(SYNTH_DEFINES)$(comma)GXA_REDUCED_SMALL)
 
 # the reset check alone, on the netlist of an earlier synth-reduced-UNIT
 gate-reduced-%:
 	tools/gatesim.sh $* $(BUILD)/syn-reduced/$*/$*.v $(BUILD)/gate-reduced/$*
 
 pnr-%:
-	tools/synth.sh $* $(BUILD)/syn/$* syn/gxa.sdc $(SYNTH_DEFINES) $(RTL_LIST) || test -f $(BUILD)/syn/$*/$*.v
-	tools/pnr.sh $* $(BUILD)/pnr/$* $(BUILD)/syn/$*/$*.v
-	$(EQUIV_RUN) $* $(BUILD)/eq/$* $(BUILD)/pnr/$*/results/asap7/$*/base/6_final.v \
-	  $(BUILD)/syn/$*/stages $(SYNTH_DEFINES) $(BUILD)/syn/$*/sources.f
-	tools/gatesim.sh $* $(BUILD)/syn/$*/$*.v $(BUILD)/gate/$*
+	$(call block_flow,,$(SYNTH_DEFINES))
 
 # Gate-level test of the reduced engine, from X, with the RAM macro models.
 # The netlist is only simulated, so it is built at medium effort, and again
