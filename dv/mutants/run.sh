@@ -124,28 +124,23 @@ for id in "${ids[@]}"; do
   fi
 done
 
-declare -A waived=()
-if [ -f "$waivers" ]; then
+# read_reasons FILE ARRAY: fills ARRAY with id -> reason from a table of rows
+read_reasons() {
+  local file=$1 id reason
+  local -n into=$2
+  [ -f "$file" ] || return 0
   while IFS=$'\t' read -r id reason; do
     case $id in '' | '#'* | id) continue ;; esac
     if [ -z "$reason" ] || ! grep -qx "$id" <<< "$all_ids"; then
-      echo "waived.tsv: $id needs a row of the table and a reason" >&2
+      echo "${file##*/}: $id needs a row of the table and a reason" >&2
       exit 2
     fi
-    waived[$id]=$reason
-  done < "$waivers"
-fi
-declare -A equivalent=()
-if [ -f "$equivalents" ]; then
-  while IFS=$'\t' read -r id reason; do
-    case $id in '' | '#'* | id) continue ;; esac
-    if [ -z "$reason" ] || ! grep -qx "$id" <<< "$all_ids"; then
-      echo "equivalent.tsv: $id needs a row of the table and a reason" >&2
-      exit 2
-    fi
-    equivalent[$id]=$reason
-  done < "$equivalents"
-fi
+    into[$id]=$reason
+  done < "$file"
+}
+declare -A waived=() equivalent=()
+read_reasons "$waivers" waived
+read_reasons "$equivalents" equivalent
 if [ ${#waived[@]} -gt 2 ]; then
   echo "waived.tsv waives ${#waived[@]} rows, at most 2 are allowed" >&2
   exit 2
