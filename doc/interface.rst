@@ -473,7 +473,11 @@ For each head and each query q, over the head's token rows j:
   rows.
 
 Subnormal values are flushed to zero of the same sign wherever they enter the
-arithmetic. The checks for a zero scale (score scale and INT8 scales) look for
+arithmetic. Inside it, products of weights and value elements and their sums
+are kept below the smallest FP32 normal, so the accuracy bound below holds at
+every normal max |V|. An output element below the smallest normal of the
+output format is written as a subnormal of that format, rounded to nearest
+even. The checks for a zero scale (score scale and INT8 scales) look for
 ±0 only. An output element that overflows is written as computed (±Inf).
 
 The token rows of a head are the chunk rows of every neighbor in list order,
