@@ -4,6 +4,8 @@ module tb_read_port;
 
   localparam int unsigned Watchdog = 400_000;  // cycles of one phase
   localparam int unsigned MaxSeq = 1 << 16;
+  localparam int unsigned RateBursts = 4000;  // bursts of each full-rate run
+  localparam int unsigned RateMargin = 2000;  // beats at each end left out of the middle
 
   logic clk = 1'b0;
   logic rst_n;
@@ -138,6 +140,27 @@ module tb_read_port;
   longint unsigned first_beat_at;
   longint unsigned last_beat_at;
   int unsigned beats_in_window;
+
+  // Cycles of the rate window by what held the port back, counted apart for
+  // the first and the last margin_beats delivered beats and the middle.
+  typedef struct {
+    int unsigned out_idle[3];  // no beat delivered
+    int unsigned head_open;  // no beat delivered, head burst not fully landed
+    int unsigned r_idle[3];  // no R beat taken
+    int unsigned slots_full;  // every reorder slot in use
+    int unsigned ids_busy;  // no free ID
+    longint unsigned slots_used;  // sum of slots in use
+  } rate_count_t;
+
+  bit measuring;
+  int unsigned margin_beats;
+  int unsigned window_beats;  // beats the phase delivers
+  rate_count_t rate_running;
+  rate_count_t rate_window;  // rate_running at the last delivered beat
+  longint unsigned middle_from;  // cycle of the last beat before the middle
+  longint unsigned middle_to;  // cycle of the last beat of the middle
+  longint unsigned first_r_at;
+  longint unsigned last_r_at;
 
   function automatic logic [AxiDataW-1:0] beat_data(int unsigned seq, int unsigned beat);
     logic [31:0] word;
@@ -307,6 +330,27 @@ module tb_read_port;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (rst_n) begin
+      // rate counters, ahead of this cycle's beat
+      if (measuring) begin
+        if (rvalid && rready) begin
+          if (first_r_at == 0) first_r_at = cycle;
+          last_r_at = cycle;
+        end
+        if (first_beat_at != 0 || (beats.valid && beats.ready)) begin
+          int unsigned part;
+          part = (beats_in_window < margin_beats) ? 0 :
+              (beats_in_window < window_beats - margin_beats) ? 1 : 2;
+          if (!(beats.valid && beats.ready)) begin
+            rate_running.out_idle[part]++;
+            if (u_dut.used != 0 && !u_dut.slot_complete[u_dut.head]) rate_running.head_open++;
+          end
+          if (!(rvalid && rready)) rate_running.r_idle[part]++;
+          if (u_dut.used == PortSlots) rate_running.slots_full++;
+          if (!u_dut.id_found) rate_running.ids_busy++;
+          rate_running.slots_used += u_dut.used;
+        end
+      end
+
       if (request.valid && !offer_pending) offered_at = cycle;
       offer_pending = request.valid && !request.ready;
 
@@ -399,6 +443,9 @@ module tb_read_port;
           if (first_beat_at == 0) first_beat_at = cycle;
           last_beat_at = cycle;
           beats_in_window++;
+          rate_window = rate_running;
+          if (beats_in_window == margin_beats) middle_from = cycle;
+          if (beats_in_window == window_beats - margin_beats) middle_to = cycle;
           if (expected[0].delivered == expected[0].len) begin
             void'(expected.pop_front());
             delivered_bursts++;
@@ -473,6 +520,63 @@ module tb_read_port;
              delivered_bursts, timeouts_seen, strays_seen);
   endtask
 
+  // 4-beat bursts at 200 cycles with 10% ARREADY stalls, rate from the first
+  // to the last delivered beat, and over the middle of the run when it
+  // delivers more than twice margin beats
+  task automatic rate_phase(string phase, bit in_order, int unsigned consumer,
+                            int unsigned bursts, int unsigned margin, output real rate);
+    longint unsigned cycles;
+    defaults();
+    latency_min = 200;
+    latency_max = 200;
+    arready_pct = 90;
+    rvalid_pct = 100;
+    consumer_pct = consumer;
+    fixed_len = 4;
+    request_pct = 100;
+    oldest_first = in_order;
+    requested = 0;
+    request_limit = bursts;
+    first_beat_at = 0;
+    beats_in_window = 0;
+    window_beats = 4 * bursts;
+    margin_beats = margin;
+    first_r_at = 0;
+    last_r_at = 0;
+    rate_running = '{default: 0};
+    rate_window = '{default: 0};
+    measuring = 1'b1;
+    settle(phase);
+    measuring = 1'b0;
+
+    cycles = last_beat_at - first_beat_at + 1;
+    rate = real'(beats_in_window) / real'(cycles);
+    $display("%s: %0d beats in %0d cycles, %0.3f beats a cycle", phase, beats_in_window, cycles,
+             rate);
+    if (beats_in_window != window_beats)
+      fail($sformatf("%s: %0d beats delivered of %0d", phase, beats_in_window, window_beats));
+    if (margin != 0) begin
+      $display("%s: beats %0d to %0d in %0d cycles, %0.4f beats a cycle", phase, margin + 1,
+               window_beats - margin, middle_to - middle_from,
+               real'(window_beats - 2 * margin) / real'(middle_to - middle_from));
+      $display("%s: cycles without a delivered beat %0d, %0d, %0d (first %0d beats, middle, last)",
+               phase, rate_window.out_idle[0], rate_window.out_idle[1], rate_window.out_idle[2],
+               margin);
+      $display("%s: cycles without an R beat %0d, %0d, %0d (first %0d beats, middle, last)",
+               phase, rate_window.r_idle[0], rate_window.r_idle[1], rate_window.r_idle[2], margin);
+    end else begin
+      $display("%s: %0d cycles without a delivered beat, %0d without an R beat", phase,
+               rate_window.out_idle.sum(), rate_window.r_idle.sum());
+    end
+    $display("%s: %0d of the cycles without a delivered beat with the head burst open", phase,
+             rate_window.head_open);
+    $display("%s: first beat %0d cycles after the first R beat, last beat %0d after the last",
+             phase, first_beat_at - first_r_at, last_beat_at - last_r_at);
+    $display("%s: %0d cycles with every slot in use, %0d with no free ID, %0.1f slots in use",
+             phase, rate_window.slots_full, rate_window.ids_busy,
+             real'(rate_window.slots_used) / real'(cycles));
+  endtask
+
   // wait for a condition under the cycle watchdog
   `define WAIT_UNTIL(cond, what) \
     begin \
@@ -506,8 +610,11 @@ module tb_read_port;
   // ---------------------------------------------------------------------------
   // PHASES
   // ---------------------------------------------------------------------------
+  real rate;
+
   initial begin
     errors = 0;
+    measuring = 1'b0;
     releasing = 1'b0;
     offer_pending = 1'b0;
     last_head_timeout_at = 0;
@@ -529,34 +636,14 @@ module tb_read_port;
     if (strays_seen != strays_sent)
       fail($sformatf("strays sent %0d seen %0d", strays_sent, strays_seen));
 
-    // full load: 4-beat bursts, 200 cycles, 10% stalls
-    defaults();
-    latency_min = 200;
-    latency_max = 200;
-    arready_pct = 90;
-    rvalid_pct = 100;
-    consumer_pct = 90;
-    fixed_len = 4;
-    request_pct = 100;
-    requested = 0;
-    request_limit = 400;
-    first_beat_at = 0;
-    beats_in_window = 0;
-    oldest_first = 1'b1;
-    settle("full load");
-    $display("full load, answered in AR order: %0d beats in %0d cycles, %0.3f beats a cycle",
-             beats_in_window, last_beat_at - first_beat_at + 1,
-             real'(beats_in_window) / real'(last_beat_at - first_beat_at + 1));
+    // full load with the consumer's ready low 10% of the time
+    rate_phase("full load, answered in AR order", 1'b1, 90, 400, 0, rate);
+    rate_phase("full load, answered in random order", 1'b0, 90, 400, 0, rate);
 
-    // the same with due bursts answered in random order
-    oldest_first = 1'b0;
-    requested = 0;
-    first_beat_at = 0;
-    beats_in_window = 0;
-    settle("full load, random order");
-    $display("full load, answered in random order: %0d beats in %0d cycles, %0.3f beats a cycle",
-             beats_in_window, last_beat_at - first_beat_at + 1,
-             real'(beats_in_window) / real'(last_beat_at - first_beat_at + 1));
+    // full rate: consumer always ready, 25.6 GB/s a port is one beat a cycle
+    rate_phase("full rate, answered in AR order", 1'b1, 100, RateBursts, RateMargin, rate);
+    if (rate < 0.99) fail($sformatf("full rate in AR order %0.3f beats a cycle, below 0.99", rate));
+    rate_phase("full rate, answered in random order", 1'b0, 100, RateBursts, RateMargin, rate);
 
     // error on the last beat and on every beat
     defaults();
