@@ -640,7 +640,7 @@ module tb_read_port;
     rate_phase("full load, answered in AR order", 1'b1, 90, 400, 0, rate);
     rate_phase("full load, answered in random order", 1'b0, 90, 400, 0, rate);
 
-    // full rate: consumer always ready, 25.6 GB/s a port is one beat a cycle
+    // full rate with the consumer always ready, where one beat a cycle is 25.6 GB/s
     rate_phase("full rate, answered in AR order", 1'b1, 100, RateBursts, RateMargin, rate);
     if (rate < 0.99) fail($sformatf("full rate in AR order %0.3f beats a cycle, below 0.99", rate));
     rate_phase("full rate, answered in random order", 1'b0, 100, RateBursts, RateMargin, rate);
