@@ -51,6 +51,24 @@ uint32_t ref_fp32_mul(uint32_t a, uint32_t b) {
   return finish((float)exact);
 }
 
+// IEEE arithmetic with subnormals. The host rounds the float operation once,
+// so only the NaN encoding needs fixing.
+uint32_t ref_fp32_add_gradual(uint32_t a, uint32_t b) {
+  float value = from_bits(a) + from_bits(b);
+  return isnan(value) ? 0x7fc00000u : to_bits(value);
+}
+
+uint32_t ref_fp32_mul_gradual(uint32_t a, uint32_t b) {
+  float value = from_bits(a) * from_bits(b);
+  return isnan(value) ? 0x7fc00000u : to_bits(value);
+}
+
+// Subnormal operands flushed, subnormal products kept
+uint32_t ref_fp32_mul_results(uint32_t a, uint32_t b) {
+  float value = (float)(flush_input(a) * flush_input(b));
+  return isnan(value) ? 0x7fc00000u : to_bits(value);
+}
+
 #ifdef __cplusplus
 }
 #endif
