@@ -2,6 +2,7 @@
 module gxa_value_lane
   import gxa_pkg::*;
   import gxa_fp_pkg::fp32_max;
+  import gxa_fp_pkg::fp32_scale_down;
 #(
     localparam int unsigned ShiftW = 9
 ) (
@@ -61,7 +62,12 @@ module gxa_value_lane
   // ---------------------------------------------------------------------------
   // PRODUCT
   // ---------------------------------------------------------------------------
-  gxa_fp32_mul u_mul (
+  // Weights and values are flushed where they enter, so only the product
+  // needs the subnormal range.
+  gxa_fp32_mul #(
+      .Subnormals       (1'b1),
+      .SubnormalOperands(1'b0)
+  ) u_mul (
       .clk    (clk),
       .en     (1'b1),
       .a      (prob),
@@ -76,20 +82,9 @@ module gxa_value_lane
   // ---------------------------------------------------------------------------
   // HOLD REGISTER AND RESCALE
   // ---------------------------------------------------------------------------
-  // Exponent subtraction: an exponent field at or below the shift flushes, so
-  // zero stays zero. Inf and NaN keep their value.
-  function automatic fp32_t rescaled(fp32_t value_in, logic [ShiftW-1:0] amount, logic flush);
-    logic [ShiftW-1:0] exponent;
-    exponent = ShiftW'(value_in[30:23]);
-    if (flush) return {value_in[31], 31'd0};
-    if (value_in[30:23] == 8'hff) return value_in;
-    if (exponent <= amount) return {value_in[31], 31'd0};
-    return {value_in[31], 8'(exponent - amount), value_in[22:0]};
-  endfunction
-
   always_ff @(posedge clk) begin
     if (hold_load) hold_q <= hold_value;
-    else if (rescale) hold_q <= rescaled(hold_q, shift, shift_flush);
+    else if (rescale) hold_q <= shift_flush ? {hold_q[31], 31'd0} : fp32_scale_down(hold_q, shift);
   end
 
   // ---------------------------------------------------------------------------
@@ -130,7 +125,9 @@ module gxa_value_lane
   assign add_a = max_mode ? max_a : loop_a;
   assign add_b = max_mode ? 32'h8000_0000 : addend;
 
-  gxa_fp32_add u_add (
+  gxa_fp32_add #(
+      .Subnormals(1'b1)
+  ) u_add (
       .clk(clk),
       .en (1'b1),
       .a  (add_a),

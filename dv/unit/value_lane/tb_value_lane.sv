@@ -3,11 +3,11 @@ module tb_value_lane;
   import gxa_pkg::*;
   import gxa_fp32_real_pkg::*;
 
-  import "DPI-C" function int unsigned ref_fp32_add(
+  import "DPI-C" function int unsigned ref_fp32_add_gradual(
     input int unsigned a,
     input int unsigned b
   );
-  import "DPI-C" function int unsigned ref_fp32_mul(
+  import "DPI-C" function int unsigned ref_fp32_mul_results(
     input int unsigned a,
     input int unsigned b
   );
@@ -54,14 +54,12 @@ module tb_value_lane;
   // ---------------------------------------------------------------------------
   // REFERENCE
   // ---------------------------------------------------------------------------
-  // h x 2^-shift in real arithmetic; below the smallest normal it is zero
+  // h x 2^-shift in real arithmetic, subnormal results kept
   function automatic fp32_t ref_rescale(fp32_t hold, int shift_amount, logic flush);
     real scaled;
     if (flush) return {hold[31], 31'd0};
     if (hold[30:23] == 8'hff) return hold;
-    if (hold[30:23] == 8'd0) return {hold[31], 31'd0};
     scaled = fp32_bits_to_real(hold) * (2.0 ** (-shift_amount));
-    if ((scaled < 0 ? -scaled : scaled) < 2.0 ** (-126)) return {hold[31], 31'd0};
     return real_to_fp32_bits(scaled);
   endfunction
 
@@ -76,7 +74,7 @@ module tb_value_lane;
   endfunction
 
   function automatic fp32_t ref_add_exact(fp32_t left, fp32_t right);
-    return ref_fp32_add(left, right);
+    return ref_fp32_add_gradual(left, right);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -84,7 +82,7 @@ module tb_value_lane;
   // ---------------------------------------------------------------------------
   int unsigned errors = 0;
   int unsigned phases = 0;
-  int unsigned flushed_rescales = 0;
+  int unsigned subnormal_rescales = 0;
   int unsigned gated_tokens = 0;
   int zero_shifts[5] = '{0, 1, 2, 173, 300};
 
@@ -119,7 +117,7 @@ module tb_value_lane;
     partial[0] = start;
     partial[1] = identity;
     for (int unsigned index = 0; index < count; index++) begin
-      addend = slots[index].gated ? identity : ref_fp32_mul(slots[index].p, slots[index].v);
+      addend = slots[index].gated ? identity : ref_fp32_mul_results(slots[index].p, slots[index].v);
       partial[index%2] = combine(partial[index%2], addend, use_max);
     end
     expected_late = partial[(count-1)%2];
@@ -187,7 +185,7 @@ module tb_value_lane;
     hold_value = '0;
     repeat (3) @(posedge clk);
 
-    // rescale boundaries: exponent field equal to the shift flushes, one above keeps
+    // rescale boundaries: an exponent field at or below the shift gives a subnormal
     for (int exponent = 1; exponent < 255; exponent += 7) begin
       for (int delta = -1; delta <= 1; delta++) begin
         shift_amount = exponent + delta;
@@ -196,13 +194,7 @@ module tb_value_lane;
         slots = '{'{p: '0, v: '0, gated: 1'b1}, '{p: '0, v: '0, gated: 1'b1}};
         run_phase($sformatf("rescale e%0d s%0d", exponent, shift_amount), hold, shift_amount, 1'b0,
                   1'b0, slots, folded);
-        if (shift_amount >= exponent) begin
-          flushed_rescales++;
-          if (folded[30:0] != '0) begin
-            errors++;
-            $error("rescale e%0d s%0d did not flush: %h", exponent, shift_amount, folded);
-          end
-        end
+        if (shift_amount >= exponent) subnormal_rescales++;
       end
     end
 
@@ -282,29 +274,33 @@ module tb_value_lane;
       $error("pooled max masked only: %h", folded);
     end
 
-    // random phases of 1 to 64 slots
+    // random phases of 1 to 64 slots, a quarter of them with products and sums
+    // below the smallest normal
     for (int unsigned phase = 0; phase < RandomPhases; phase++) begin
       logic use_max;
+      logic tiny_phase;
       int unsigned count;
       use_max = $urandom_range(0, 5) == 0;
+      tiny_phase = $urandom_range(0, 3) == 0;
       count   = $urandom_range(1, 64);
       slots   = {};
       for (int unsigned index = 0; index < count; index++) begin
         slot_t slot;
         slot.p = use_max ? Fp32One : random_fp32(100, 127);
-        slot.v = random_fp32(110, 140);
+        slot.v = tiny_phase ? random_fp32(1, 40) : random_fp32(110, 140);
         slot.gated = $urandom_range(0, 7) == 0;
         if (slot.gated && $urandom_range(0, 1) == 1) slot.v = Fp32QuietNan;
         slots.push_back(slot);
       end
       hold = use_max ? (($urandom_range(0, 1) == 1) ? Fp32NegInf : random_fp32(110, 140)) :
           random_fp32(90, 160);
+      if (tiny_phase && !use_max) hold = random_fp32(0, 30);
       run_phase($sformatf("random phase %0d", phase), hold, $urandom_range(0, 40), $urandom_range(
                 0, 20) == 0, use_max, slots, folded);
     end
 
-    $display("value_lane: %0d phases, %0d flushed rescales, %0d directed masked tokens", phases,
-             flushed_rescales, gated_tokens);
+    $display("value_lane: %0d phases, %0d subnormal rescales, %0d directed masked tokens", phases,
+             subnormal_rescales, gated_tokens);
     if (errors == 0) $display("TEST PASSED");
     else $error("TEST FAILED: %0d errors", errors);
     $finish;
