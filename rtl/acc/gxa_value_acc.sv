@@ -546,7 +546,9 @@ module gxa_value_acc
       end
     end
 
-    gxa_fp32_add u_fold (
+    gxa_fp32_add #(
+        .Subnormals(1'b1)
+    ) u_fold (
         .clk(clk),
         .en (1'b1),
         .a  (operand_a),
