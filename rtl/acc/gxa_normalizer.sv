@@ -115,7 +115,9 @@ module gxa_normalizer
   fp32_t [SegmentElems-1:0] scaled;
 
   for (genvar k = 0; k < SegmentElems; k++) begin : g_scale
-    gxa_fp32_mul u_mul (
+    gxa_fp32_mul #(
+        .Subnormals(1'b1)
+    ) u_mul (
         .clk    (clk),
         .en     (advance),
         .a      (acc_pipe[Depth-2][k]),

@@ -138,6 +138,8 @@ module tb_normalizer;
             fp32_t value;
             value = $urandom();
             value[30:23] = 8'($urandom_range(100, 140));
+            // subnormal and small accumulators, most quotients subnormal
+            if (seed_kind == 3) value[30:23] = 8'($urandom_range(0, 30));
             // ties, near ties and overflow
             if (seed_kind == 1) value[15:0] = ($urandom_range(0, 1) == 1) ? 16'h8000 : 16'h7fff;
             if (seed_kind == 2 && d == 5 && lane == 1) value = 32'h7f7f_ffff;
@@ -255,12 +257,12 @@ module tb_normalizer;
       w = fp32_real({want[15:0], 16'h0});
       if (got[14:7] == 8'hff || want[14:7] == 8'hff) return got[15:0] == want[15:0];
       // The exponent goes through a variable because a cast inside ** stops Verilator.
-      exponent = int'(want[14:7]) - 127 - 7;
+      exponent = ((want[14:7] == 8'd0) ? 1 : int'(want[14:7])) - 127 - 7;
     end else begin
       g = fp32_real(got);
       w = fp32_real(want);
       if (got[30:23] == 8'hff || want[30:23] == 8'hff) return got == want;
-      exponent = int'(want[30:23]) - 127 - 23;
+      exponent = ((want[30:23] == 8'd0) ? 1 : int'(want[30:23])) - 127 - 23;
     end
     ulp = 2.0 ** exponent;
     return ((g - w) < 0 ? w - g : g - w) <= ulp;
@@ -399,6 +401,9 @@ module tb_normalizer;
     job(40, 3, 64, OutBf16, ModePoolSum, 64'h9000, 0);  // pooled rows, all lanes sent
     job(1, 4, 128, OutFp32, ModePoolMean, 64'ha000, 0);
     job(2, 2, 32, OutBf16, ModePoolMax, 64'hb000, 1);
+    job(16, 2, 128, OutFp32, ModeAttention, 64'h2_0000, 3);  // subnormal results
+    job(16, 2, 128, OutBf16, ModeAttention, 64'h2_4000, 3);
+    job(1, 2, 64, OutFp32, ModePoolMean, 64'h2_8000, 3);
 
     // back to back, each job_start in the cycle after the last output beat
     job(16, 1, 128, OutBf16, ModeAttention, 64'hc000, 0, 1);
@@ -428,6 +433,8 @@ module tb_normalizer;
     job(4, 2, 32, OutBf16, ModePoolSum, 64'h9000, 0);
     job(1, 2, 32, OutFp32, ModePoolMean, 64'ha000, 0);
     job(2, 2, 32, OutBf16, ModePoolMax, 64'hb000, 1);
+    job(4, 2, 32, OutFp32, ModeAttention, 64'h2_0000, 3);  // subnormal results
+    job(4, 2, 32, OutBf16, ModeAttention, 64'h2_4000, 3);
     job(4, 2, 32, OutBf16, ModeAttention, 64'hc000, 0, 1);
     job(2, 2, 32, OutFp32, ModeAttention, 64'hd000, 2, 1);
     job(3, 1, 32, OutBf16, ModePoolMax, 64'he000, 0, 1);
