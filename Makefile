@@ -45,7 +45,7 @@ TOP_TESTS := top_single top_shapes top_back_to_back top_malformed top_masking to
   top_limit_heads top_limit_tokens top_read_rate top_value_faults top_subnormal \
   top_subnormal_fp8 top_faults_slice top_limit_small_values top_limit_counts
 # failing tests kept in the suite, each listed in the README's known issues
-KNOWN_FAIL := top_limit_small_values
+KNOWN_FAIL :=
 
 # these start from a random state of the whole design or of the unit
 $(BUILD)/test/top_random.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_top
