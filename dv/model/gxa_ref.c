@@ -178,16 +178,26 @@ static int read_detail(beat_fault_t f) {
 
 // FORMAT CONVERSIONS
 // The conversions give the exact value of a code, subnormals included. Inputs
-// pass through the flush below before they enter the arithmetic.
-static double bits_to_float(uint32_t bits) {
-  float f;
-  memcpy(&f, &bits, 4);
-  return (double)f;
+// pass through the flush below before they enter the arithmetic. Codes are
+// taken apart and built up in integers rather than through float, because a
+// host FP mode with flush-to-zero or denormals-are-zero would otherwise
+// flush the subnormal outputs this model must format.
+static double binary_to_double(uint32_t bits, int mantissa_bits, int exponent_bits) {
+  uint32_t mantissa = bits & ((1u << mantissa_bits) - 1);
+  uint32_t biased = (bits >> mantissa_bits) & ((1u << exponent_bits) - 1);
+  uint32_t top = (1u << exponent_bits) - 1;
+  int bias = (1 << (exponent_bits - 1)) - 1;
+  int negative = (bits >> (mantissa_bits + exponent_bits)) & 1;
+  double mag;
+  if (biased == top) mag = mantissa ? NAN : INFINITY;
+  else if (biased == 0) mag = ldexp((double)mantissa, 1 - bias - mantissa_bits);
+  else mag = ldexp((double)(mantissa | 1u << mantissa_bits), (int)biased - bias - mantissa_bits);
+  return negative ? -mag : mag;
 }
 
-double gxa_ref_fp32_to_double(uint32_t bits) { return bits_to_float(bits); }
+double gxa_ref_fp32_to_double(uint32_t bits) { return binary_to_double(bits, 23, 8); }
 
-double gxa_ref_bf16_to_double(uint32_t bits) { return bits_to_float((bits & 0xffffu) << 16); }
+double gxa_ref_bf16_to_double(uint32_t bits) { return binary_to_double(bits & 0xffffu, 7, 8); }
 
 double gxa_ref_fp8_to_double(uint32_t bits, int e5m2) {
   int sign = (bits >> 7) & 1;
@@ -225,32 +235,34 @@ static double input_fp8(uint32_t bits, int e5m2) {
   return flush(gxa_ref_fp8_to_double(bits, e5m2), e5m2 ? -14 : -6);
 }
 
-static uint32_t float_bits(float f) {
-  uint32_t bits;
-  memcpy(&bits, &f, 4);
-  return bits;
+// ROUNDING to an 8-bit exponent format, nearest even, with gradual underflow.
+// The quantum is taken at the exponent of the value, clamped at the smallest
+// normal, so a subnormal result and a carry into the next binade both fall
+// out of the same sum.
+static uint32_t double_to_binary(double value, int mantissa_bits) {
+  uint32_t sign = signbit(value) ? 1u << (mantissa_bits + 8) : 0;
+  uint32_t inf = 0xffu << mantissa_bits;
+  double a = fabs(value);
+  if (a == 0.0) return sign;
+  if (isinf(a)) return sign | inf;
+  int k;
+  frexp(a, &k);
+  int e = k - 1;
+  if (e > 127) return sign | inf;
+  if (e < -126) e = -126;
+  double steps = nearbyint(ldexp(a, mantissa_bits - e));
+  uint32_t bits = ((uint32_t)(e + 127) << mantissa_bits) + (uint32_t)steps - (1u << mantissa_bits);
+  return sign | (bits >= inf ? inf : bits);
 }
 
 uint32_t gxa_ref_double_to_fp32(double value) {
   if (isnan(value)) return FP32_QNAN;
-  return float_bits((float)value);
+  return double_to_binary(value, 23);
 }
 
-// Rounds straight from FP64 to BF16, nearest even, with BF16 subnormals.
 uint32_t gxa_ref_double_to_bf16(double value) {
   if (isnan(value)) return BF16_QNAN;
-  uint32_t sign = signbit(value) ? 0x8000u : 0;
-  double a = fabs(value);
-  if (a == 0.0) return sign;
-  if (isinf(a)) return sign | 0x7f80u;
-  int k;
-  frexp(a, &k);
-  int e = k - 1;
-  if (e < -126) e = -126;
-  double quantum = ldexp(1.0, e - 7);
-  double r = nearbyint(a / quantum) * quantum;
-  if (r >= ldexp(1.0, 128)) return sign | 0x7f80u;
-  return sign | (float_bits((float)r) >> 16);
+  return double_to_binary(value, 7);
 }
 
 static double bf16_ulp(double value) {
@@ -884,8 +896,17 @@ static double range_slack(double lo, double hi) {
   return (res.out_fmt == GXA_OUT_BF16 ? ldexp(m, -8) : 0.0) + ldexp(m, -16);
 }
 
+// Pooled outputs are held to the attention bound as well.
+static double accuracy_bound(int head, double ref) {
+  double bound = ldexp(head_max_abs[head], -9);
+  if (res.out_fmt == GXA_OUT_BF16) bound += 0.5 * bf16_ulp(ref);
+  return bound;
+}
+
 int gxa_ref_check(int verbose) {
   int failures = 0;
+  uint32_t worst_element = 0;
+  double worst_ratio = 0.0;
   if (!res.out_bytes) return 0;
   int dim = res.head_dim;
   for (uint32_t e = 0; e < res.elements; e++) {
@@ -896,9 +917,7 @@ int gxa_ref_check(int verbose) {
     double ref = ref_value[e];
     double got = dut_value(e);
     const char *why = NULL;
-    // pooled outputs are held to the attention bound as well
-    double bound = ldexp(head_max_abs[h], -9);
-    if (res.out_fmt == GXA_OUT_BF16) bound += 0.5 * bf16_ulp(ref);
+    double bound = accuracy_bound(h, ref);
 
     if (res.no_context_mask >> h & 1) {
       if (got != 0.0) why = "expected zero";
@@ -915,7 +934,13 @@ int gxa_ref_check(int verbose) {
       stat_elements++;
       if (err > bf16_ulp(ref)) stat_ulp_misses++;
       if (head_max_abs[h] > 0.0) stat_worst = fmax(stat_worst, err / ldexp(head_max_abs[h], -9));
-      if (err > bound) why = "outside accuracy bound";
+      if (err > bound) {
+        why = "outside accuracy bound";
+        if (err / bound > worst_ratio) {
+          worst_ratio = err / bound;
+          worst_element = e;
+        }
+      }
       if (!why && res.mode == GXA_MODE_ATTN) {
         double lo = col_lo[h * FULL_DIM + j], hi = col_hi[h * FULL_DIM + j];
         double slack = range_slack(lo, hi);
@@ -925,9 +950,16 @@ int gxa_ref_check(int verbose) {
     if (why) {
       failures++;
       if (verbose && failures <= 20)
-        fprintf(stderr, "gxa_ref: element %u (head %d row %d dim %d): %s, model %.9g, seen %.9g\n",
-                e, h, q, j, why, ref, got);
+        fprintf(stderr,
+                "gxa_ref: element %u (head %d row %d dim %d): %s, model %.9g, seen %.9g, bound %.3g\n",
+                e, h, q, j, why, ref, got, bound);
     }
+  }
+  if (verbose && worst_ratio > 0.0) {
+    int h = (int)(worst_element / (uint32_t)(res.rows * dim));
+    double bound = accuracy_bound(h, ref_value[worst_element]);
+    fprintf(stderr, "gxa_ref: worst element %u: model %.9g, seen %.9g, bound %.3g (%.3g times)\n",
+            worst_element, ref_value[worst_element], dut_value(worst_element), bound, worst_ratio);
   }
   return failures;
 }
