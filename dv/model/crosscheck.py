@@ -396,11 +396,19 @@ def put_subnormals(sub, data, kv, elements, whole):
         data[spot * width:(spot + 1) * width] = codes[i * width:(i + 1) * width]
 
 
-def make_job(rng, number, sub):
+def shrink_bf16(data, exponent):
+    """BF16 value row scaled so that its normal(0, 1) draws top out near 2^exponent."""
+    values = np.frombuffer(bytes(data), dtype=ml_dtypes.bfloat16).astype(np.float64)
+    return bf16_bytes(values * 2.0**(exponent - 2))
+
+
+def make_job(rng, number, sub, small):
     job = Job()
-    # Subnormal inputs come from their own stream, so every other draw of a
-    # job stays as it was.
+    # Subnormal inputs and small values come from streams of their own, so
+    # every other draw of a job stays as it was.
     subnormal = sub.random() < 0.25
+    shrink = small.random() < 0.2
+    smallest_exp = int(small.integers(-126, -99))
     job.reduced = rng.random() < 0.1
     limits = REDUCED if job.reduced else FULL
     mode = int(rng.choice(4, p=[0.6, 0.14, 0.13, 0.13]))
@@ -465,6 +473,8 @@ def make_job(rng, number, sub):
                     data = bytearray(random_codes(rng, kv, dim))
                     if huge:
                         data = bytearray(bf16_bytes(rng.uniform(1.0e38, 3.0e38, dim)))
+                    if shrink and kv == 0 and target != addr:
+                        data = bytearray(shrink_bf16(data, smallest_exp))
                     if kv != 3 and rng.random() < 0.01:
                         code = nan_code(rng, kv)
                         pos = int(rng.integers(0, dim)) * len(code)
@@ -477,6 +487,8 @@ def make_job(rng, number, sub):
             if kv == 3:
                 for off in (kscale_offset, vscale_offset):
                     sc = (rng.uniform(0.01, 0.25, chunk) * rng.choice([1, -1], chunk)).astype(np.float32)
+                    if shrink and off == vscale_offset:
+                        sc = (sc * 2.0**(max(smallest_exp, -119) - 5)).astype(np.float32)
                     if rng.random() < 0.03:
                         sc[int(rng.integers(0, chunk))] = np.float32(rng.choice([0.0, -0.0, np.nan, np.inf]))
                     if subnormal and sub.random() < 0.3:
@@ -633,12 +645,19 @@ def compare(job, c, py):
     return problems
 
 
-def conversion_check(cli, rng):
+def conversion_check(cli, rng, small):
     """Every BF16 and FP8 code, and the rounding of awkward FP64 values."""
     probes = [1.0 + 2.0**-8, 1.0 + 3 * 2.0**-8, 1.0 + 2.0**-8 + 2.0**-40, 3.3895313892515355e38,
               3.3961775292304e38, 3.4028235e38, 1e39, 2.0**-133, 2.0**-134, 1.5 * 2.0**-134,
               2.0**-149, 2.0**-150, 1.1754943508222875e-38, -0.0, 0.0, math.inf, -math.inf]
     probes += list(rng.normal(0, 1, 2000)) + list(np.exp(rng.uniform(-100, 88, 2000)))
+
+    # the subnormal range of both output formats, with its ties and its top
+    probes += [(k + 0.5) * 2.0**-133 for k in range(128)]
+    probes += [(k + 0.5) * 2.0**-149 for k in small.integers(0, 1 << 23, 256)]
+    probes += [(2**23 - 0.5) * 2.0**-149, (2**7 - 0.5) * 2.0**-133, -(3.5 * 2.0**-133)]
+    signs = small.choice([-1.0, 1.0], 2000)
+    probes += list(signs * np.exp2(small.uniform(-152.0, -120.0, 2000)))
     text = "".join(f"{float(x).hex()}\n" for x in probes)
     proc = subprocess.run([cli, "--conversions"], input=text, capture_output=True, text=True,
                           check=False)
@@ -695,14 +714,15 @@ def main():
 
     rng = np.random.default_rng(args.seed)
     sub = np.random.default_rng([args.seed, 1])
+    small = np.random.default_rng([args.seed, 2])
     os.makedirs(args.cases, exist_ok=True)
-    failures = conversion_check(args.cli, rng)
+    failures = conversion_check(args.cli, rng, small)
     for problem in failures[:10]:
         print(f"conversion: {problem}")
     statuses = {}
     failed_jobs = 0
     for number in range(args.jobs):
-        job = make_job(rng, number, sub)
+        job = make_job(rng, number, sub, small)
         path = os.path.join(args.cases, f"job_{number:04d}.txt")
         job.write_case(path, number)
         py = numpy_model(job)
