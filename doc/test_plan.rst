@@ -105,6 +105,12 @@ Features and tests
    * - normalization and output formats
      - recip, normalizer
      - top_shapes
+   * - accuracy at every normal max|V| down to 2^-126, with subnormal outputs
+       in FP32 and BF16: BF16 values from 2^-100 to exactly 2^-126, INT8
+       value scales near 2^-125 and 2^-110 and exactly 2^-126, scores
+       spanning about ±20 and ±60, and pooled sum, mean and max
+     -
+     - top_limit_small_values (in KNOWN_FAIL)
    * - output bound, write errors, record writes
      - write_master
      - top_write_error
