@@ -73,8 +73,9 @@ run that covers the case. A test named here but not yet in the suite is marked
      - Tile 0's best score is -60 and tile 1 holds +60, a shift of 173. The
        exponent subtraction on l wraps and a zero accumulator became Inf.
      - high
-     - A value whose exponent field is at most the shift flushes to zero, and
-       zero stays zero.
+     - The running sum is kept in fixed point and shifted right, so a large
+       shift leaves zero. The value lanes shift the accumulator into the
+       subnormal range, rounding to nearest even, and zero stays zero.
      - softmax and value_lane (-60 then +60 and the reverse), top_corners
        (scores rising and falling by 60 over 8 tiles)
    * - DR-08
