@@ -281,6 +281,7 @@ module gxa_value_acc
       localparam int unsigned Index = q * DimLanes + d;
       gxa_value_lane u_lane (
           .clk           (clk),
+          .rst_n         (rst_n),
           .max_mode_next (max_mode),
           .prob          (c_prob[q]),
           .value         (scaled_value[d]),
@@ -290,7 +291,7 @@ module gxa_value_acc
           .rescale       (c_rescale),
           .shift         (c_shift[q]),
           .shift_flush   (c_flush[q]),
-          .mac_first_next(c_valid && c_first && rst_n && !flush),
+          .mac_first_next(c_valid && c_first && !flush),
           .capture_early (capture_early),
           .capture_late  (capture_late),
           .early_empty   (early_empty),

@@ -6,6 +6,7 @@ module gxa_value_lane
     localparam int unsigned ShiftW = 9
 ) (
     input logic clk,
+    input logic rst_n,
 
     // MODE
     input logic max_mode_next,  // pooled max: fold with max instead of add
@@ -53,7 +54,10 @@ module gxa_value_lane
   // The mode is registered in every lane, one flop feeding all 1,024 being too
   // slow. The extra cycle is safe because the descriptor holds still over a
   // job and its first product reaches the lanes several cycles after the start.
-  always_ff @(posedge clk) max_mode <= max_mode_next;
+  always_ff @(posedge clk) begin
+    if (!rst_n) max_mode <= 1'b0;
+    else max_mode <= max_mode_next;
+  end
 
   // -0 leaves every sum unchanged, including -0 itself
   assign identity = max_mode ? Fp32NegInf : 32'h8000_0000;
@@ -69,7 +73,10 @@ module gxa_value_lane
       .product(product)
   );
 
-  always_ff @(posedge clk) gate_q <= gate;
+  always_ff @(posedge clk) begin
+    if (!rst_n) gate_q <= 1'b1;
+    else gate_q <= gate;
+  end
 
   assign addend = gate_q ? identity : product;
 
@@ -98,8 +105,13 @@ module gxa_value_lane
   // Each lane registers its own phase controls. One flop feeding all 1,024
   // lanes left the select tree in the loop's adder cycle.
   always_ff @(posedge clk) begin
-    mac_first  <= mac_first_next;
-    mac_second <= mac_first;
+    if (!rst_n) begin
+      mac_first  <= 1'b0;
+      mac_second <= 1'b0;
+    end else begin
+      mac_first  <= mac_first_next;
+      mac_second <= mac_first;
+    end
   end
 
   always_comb begin

@@ -20,6 +20,8 @@ module tb_value_lane;
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
+  logic rst_n;
+
   logic max_mode;
   fp32_t prob, value;
   logic gate;
@@ -34,6 +36,7 @@ module tb_value_lane;
 
   gxa_value_lane u_lane (
       .clk           (clk),
+      .rst_n         (rst_n),
       .max_mode_next (max_mode),
       .prob          (prob),
       .value         (value),
@@ -185,7 +188,10 @@ module tb_value_lane;
     shift = '0;
     shift_flush = 1'b0;
     hold_value = '0;
+    rst_n = 1'b0;
     repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
 
     // rescale boundaries: exponent field equal to the shift flushes, one above keeps
     for (int exponent = 1; exponent < 255; exponent += 7) begin
