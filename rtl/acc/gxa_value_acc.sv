@@ -106,6 +106,7 @@ module gxa_value_acc
   logic [RowW-1:0] reload_row;
   logic reload_data_valid;
   logic [RowW-1:0] reload_data_row;
+  logic reload_done;  // last row read this cycle
   logic redirect;
 
   logic drain_active;
@@ -131,16 +132,19 @@ module gxa_value_acc
   logic drain_done_in_time;
   logic take;
   logic stale;
-  logic b_first_busy, c_first_busy, d_first_busy;
+  logic b_first_busy, c_first_busy, d_first_busy, e_first_busy;
   logic hold_busy;
+  logic hold_landing;
 
   // beats of another job slot are taken and dropped
   assign stale = prob_stream.ticket.slot != job_slot;
   assign beat_compute = !prob_stream.ticket.drain_only && !stale;
   assign beat_first = beat_compute && !phase_open;
   assign beat_last = beat_compute && prob_stream.last;
-  assign hold_match = hold_ready && hold_group == prob_stream.ticket.group &&
-      hold_first == prob_stream.ticket.first_tile;
+  assign hold_match = (hold_ready && hold_group == prob_stream.ticket.group &&
+                       hold_first == prob_stream.ticket.first_tile) ||
+      (reload_done && want_group == prob_stream.ticket.group &&
+       want_first == prob_stream.ticket.first_tile);
   assign first_ok = hold_match && !hold_busy &&
       (prob_stream.ticket.tokens == '0 || tile.landed[prob_stream.ticket.tile_buf]);
   assign last_ok = !end_in_flight && (!drain_active || drain_done_in_time);
@@ -193,12 +197,14 @@ module gxa_value_acc
   assign tile.release_buf = b_buf;
   assign tile.release_token = b_token;
 
-  // value x vscale, one multiplier a dimension
+  // value x vscale, one two-stage multiplier a dimension
   fp32_t [DimLanes-1:0] scaled_value;
   logic [DimLanes-1:0] b_gate;
 
   for (genvar d = 0; d < DimLanes; d++) begin : g_scale
-    gxa_fp32_mul u_scale (
+    gxa_fp32_mul #(
+        .Stages(2)
+    ) u_scale (
         .clk    (clk),
         .en     (1'b1),
         .a      ({tile.rd_data[d], 16'h0000}),
@@ -210,10 +216,10 @@ module gxa_value_acc
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE C: PRODUCT AND RESCALE
+  // STAGE C: SCALE ROUNDING
   // ---------------------------------------------------------------------------
   logic c_valid, c_first, c_last;
-  logic c_rescale;  // first beat of an attention phase, to every lane
+  logic c_rescale;  // first beat of an attention phase
   logic [DimLanes-1:0] c_gate;
   fp32_t [QueryLanes-1:0] c_prob;
   logic [QueryLanes-1:0][ShiftW-1:0] c_shift;
@@ -241,33 +247,93 @@ module gxa_value_acc
   end
 
   // ---------------------------------------------------------------------------
-  // STAGE D: ACCUMULATE, THEN CAPTURE
+  // STAGE D: PRODUCT
   // ---------------------------------------------------------------------------
-  logic d_first, d_last, d_single;
+  logic d_valid, d_first, d_last, d_rescale;
+  logic [DimLanes-1:0] d_gate;
+  fp32_t [QueryLanes-1:0] d_prob;
+  logic [QueryLanes-1:0][ShiftW-1:0] d_shift;
+  logic [QueryLanes-1:0] d_flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      d_valid <= 1'b0;
+      d_first <= 1'b0;
+      d_last <= 1'b0;
+      d_rescale <= 1'b0;
+    end else begin
+      d_valid <= c_valid;
+      d_first <= c_valid && c_first;
+      d_last <= c_valid && c_last;
+      d_rescale <= c_rescale;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    d_gate  <= c_gate;
+    d_prob  <= c_prob;
+    d_shift <= c_shift;
+    d_flush <= c_flush;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE E: PRODUCT ROUNDING AND RESCALE
+  // ---------------------------------------------------------------------------
+  logic e_valid, e_first, e_last;
+  logic e_rescale;  // to every lane, one cycle before the first accumulate
+  logic [QueryLanes-1:0][ShiftW-1:0] e_shift;
+  logic [QueryLanes-1:0] e_flush;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      e_valid <= 1'b0;
+      e_first <= 1'b0;
+      e_last <= 1'b0;
+      e_rescale <= 1'b0;
+    end else begin
+      e_valid <= d_valid;
+      e_first <= d_first;
+      e_last <= d_last;
+      e_rescale <= d_rescale;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    e_shift <= d_shift;
+    e_flush <= d_flush;
+  end
+
+  // ---------------------------------------------------------------------------
+  // STAGE F: ACCUMULATE, THEN CAPTURE
+  // ---------------------------------------------------------------------------
+  logic f_first, f_last, f_single;
   logic capture_early, capture_late, early_empty;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush) begin
-      d_first <= 1'b0;
-      d_last <= 1'b0;
-      d_single <= 1'b0;
+      f_first <= 1'b0;
+      f_last <= 1'b0;
+      f_single <= 1'b0;
       capture_early <= 1'b0;
       capture_late <= 1'b0;
       early_empty <= 1'b0;
     end else begin
-      d_first <= c_valid && c_first;
-      d_last <= c_valid && c_last;
-      d_single <= c_valid && c_first && c_last;
-      capture_early <= d_last;
-      early_empty <= d_single;
+      f_first <= e_valid && e_first;
+      f_last <= e_valid && e_last;
+      f_single <= e_valid && e_first && e_last;
+      capture_early <= f_last;
+      early_empty <= f_single;
       capture_late <= capture_early;
     end
   end
 
+  // first beat on its way to the hold register
   assign b_first_busy = b_valid && b_first;
   assign c_first_busy = c_valid && c_first;
   assign d_first_busy = d_first;
-  assign hold_busy = b_first_busy || c_first_busy || d_first_busy;
+  assign e_first_busy = e_first;
+  assign hold_busy = b_first_busy || c_first_busy || d_first_busy || e_first_busy;
+  assign hold_landing = b_first_busy || c_first_busy;
 
   // ---------------------------------------------------------------------------
   // LANES
@@ -283,15 +349,15 @@ module gxa_value_acc
           .clk           (clk),
           .rst_n         (rst_n),
           .max_mode_next (max_mode),
-          .prob          (c_prob[q]),
+          .prob          (d_prob[q]),
           .value         (scaled_value[d]),
-          .gate          (!c_valid || c_gate[d]),
+          .gate          (!d_valid || d_gate[d]),
           .hold_load     (hold_load[Index]),
           .hold_value    (hold_value[Index]),
-          .rescale       (c_rescale),
-          .shift         (c_shift[q]),
-          .shift_flush   (c_flush[q]),
-          .mac_first_next(c_valid && c_first && !flush),
+          .rescale       (e_rescale),
+          .shift         (e_shift[q]),
+          .shift_flush   (e_flush[q]),
+          .mac_first_next(e_valid && e_first && !flush),
           .capture_early (capture_early),
           .capture_late  (capture_late),
           .early_empty   (early_empty),
@@ -366,12 +432,14 @@ module gxa_value_acc
   assign redirect = prob_stream.valid && beat_compute && !phase_open && !hold_match &&
       !reload_active && !flush &&
       !(want_valid && want_group == prob_stream.ticket.group && want_first == prob_stream.ticket.first_tile);
-  // An SRAM reload may start while the previous phase's first beat is still in
-  // stages B to D. Its first row lands two cycles later, no earlier than stage
-  // D, where the hold register is read for the last time. An identity load
-  // lands at once and waits for the beat to leave stage D.
+  // The previous phase's first beat rescales the hold register in stage E and
+  // reads it for the last time in stage F. An SRAM reload lands its first row
+  // two cycles after it starts, so it may start once that beat has reached
+  // stage D. An identity load lands at once and waits for the beat to leave
+  // stage E.
   assign reload_start = want_valid && !reload_active && !hold_ready &&
-      !(take && beat_first) && !redirect && (want_first ? !hold_busy : !reload_blocked);
+      !(take && beat_first) && !redirect &&
+      (want_first ? !hold_busy : !reload_blocked && !hold_landing);
   assign identity_load = reload_start && want_first;
 
   // A row of the wanted group is read only once its drain has written it. The
@@ -386,6 +454,10 @@ module gxa_value_acc
        32'(fold_row[1]) == 32'(reload_row));
 
   assign reload_read = reload_active && reload_row < reload_rows && !sram_write && !row_pending;
+
+  // A first beat may be taken as the last row is read. That row lands in the
+  // next cycle, three cycles before the beat's rescale.
+  assign reload_done = reload_read && reload_row + 1'b1 == reload_rows;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || job_start) begin
@@ -425,8 +497,8 @@ module gxa_value_acc
       end
 
       if (reload_read) reload_row <= reload_row + 1'b1;
-      if (reload_data_valid && reload_data_row + 1'b1 == reload_rows) begin
-        reload_active <= 1'b0;
+      if (reload_done) reload_active <= 1'b0;
+      if (reload_done && !(take && beat_first)) begin
         hold_ready <= 1'b1;
         hold_group <= want_group;
         hold_first <= 1'b0;
@@ -462,13 +534,13 @@ module gxa_value_acc
   // The drain starts as the late partials are captured. A phase's last beat
   // is taken while the previous drain still runs, provided that drain reads
   // its last row no later than the cycle in which the new early partials are
-  // captured (four cycles after the beat). SRAM drains issue every other
+  // captured (six cycles after the beat). SRAM drains issue every other
   // cycle, so that point is known; a drain to the normalizer can stall and
   // must be issuing its last row.
   assign drain_start = capture_late;
   assign rows_left = drain_rows - drain_row;
   assign drain_done_in_time = (rows_left == DrainRowW'(1) && fold_issue) ||
-      (drain_to_sram && (rows_left == DrainRowW'(2) || (rows_left == DrainRowW'(3) && fold_issue)));
+      (drain_to_sram && (rows_left <= DrainRowW'(3) || (rows_left == DrainRowW'(4) && fold_issue)));
 
   // writes to the SRAM never come in consecutive cycles, so reads interleave
   always_comb begin
@@ -640,7 +712,8 @@ module gxa_value_acc
   // ---------------------------------------------------------------------------
   // IDLE
   // ---------------------------------------------------------------------------
-  assign idle = !(b_valid || c_valid || d_first || d_last || capture_early || capture_late ||
+  assign idle = !(b_valid || c_valid || d_valid || e_valid || f_first || f_last ||
+                  capture_early || capture_late ||
                   phase_open || end_in_flight || drain_active || (|fold_valid) ||
                   fifo_out_valid || reload_active || reload_data_valid);
 

@@ -14,7 +14,7 @@ module gxa_value_lane
     // PRODUCT STAGE
     input fp32_t prob,
     input fp32_t value,
-    input logic  gate,   // addend replaced by the identity
+    input logic  gate,   // addend replaced by the identity, taken with prob and value
 
     // HOLD REGISTER
     input logic               hold_load,
@@ -39,7 +39,7 @@ module gxa_value_lane
   logic  max_mode;
   logic  mac_first;  // start the even partial from the hold register
   logic  mac_second;  // start the odd partial from the identity
-  logic  gate_q;
+  logic  [1:0] gate_q;  // follows the two multiplier stages
   fp32_t hold_q;
   fp32_t loop_sum;
   fp32_t loop_a;
@@ -65,7 +65,9 @@ module gxa_value_lane
   // ---------------------------------------------------------------------------
   // PRODUCT
   // ---------------------------------------------------------------------------
-  gxa_fp32_mul u_mul (
+  gxa_fp32_mul #(
+      .Stages(2)
+  ) u_mul (
       .clk    (clk),
       .en     (1'b1),
       .a      (prob),
@@ -74,11 +76,11 @@ module gxa_value_lane
   );
 
   always_ff @(posedge clk) begin
-    if (!rst_n) gate_q <= 1'b1;
-    else gate_q <= gate;
+    if (!rst_n) gate_q <= '1;
+    else gate_q <= {gate_q[0], gate};
   end
 
-  assign addend = gate_q ? identity : product;
+  assign addend = gate_q[1] ? identity : product;
 
   // ---------------------------------------------------------------------------
   // HOLD REGISTER AND RESCALE
@@ -129,9 +131,9 @@ module gxa_value_lane
     return value_in;
   endfunction
 
-  assign max_first = gate_q ? quieted(hold_q) : fp32_max(hold_q, product);
-  assign max_second = gate_q ? Fp32NegInf : quieted(product);
-  assign max_loop = gate_q ? quieted(loop_sum) : fp32_max(loop_sum, product);
+  assign max_first = gate_q[1] ? quieted(hold_q) : fp32_max(hold_q, product);
+  assign max_second = gate_q[1] ? Fp32NegInf : quieted(product);
+  assign max_loop = gate_q[1] ? quieted(loop_sum) : fp32_max(loop_sum, product);
 
   always_comb begin
     if (mac_first) max_a = max_first;

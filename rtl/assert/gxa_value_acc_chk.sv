@@ -7,11 +7,13 @@ module gxa_value_acc_chk (
     input logic idle,
     input logic take_first,
     input logic hold_ready,
+    input logic reload_done,  // last row read this cycle
     input logic capture_late,
     input logic drain_active,
     input logic sram_write,
     input logic reload_read,
-    input logic hold_rescaling,  // first beat in stage B or C
+    input logic first_in_b,
+    input logic hold_rescaling,  // first beat in stages C to E
     input logic reload_data_valid,
     input logic fifo_in_valid,
     input logic fifo_in_ready,
@@ -21,7 +23,7 @@ module gxa_value_acc_chk (
 );
 
   a_first_needs_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) take_first |-> hold_ready)
+  assert property (@(posedge clk) disable iff (!rst_n) take_first |-> hold_ready || reload_done)
   else $error("phase started without its hold register loaded");
 
   a_capture_free :
@@ -32,8 +34,15 @@ module gxa_value_acc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(sram_write && reload_read))
   else $error("accumulator SRAM read and written in one cycle");
 
+  // A first beat taken as the reload read its last row sits in stage B as
+  // that row lands, and the row is its own.
+  logic own_last_row;
+
+  always_ff @(posedge clk) own_last_row <= take_first && reload_done;
+
   a_hold_not_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) reload_data_valid |-> !hold_rescaling)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reload_data_valid |-> !hold_rescaling && (!first_in_b || own_last_row))
   else $error("hold register reloaded before a phase's first beat read it");
 
   a_fifo_room :
@@ -67,11 +76,13 @@ bind gxa_value_acc gxa_value_acc_chk u_value_acc_chk (
     .idle             (idle),
     .take_first       (take && beat_first),
     .hold_ready       (hold_ready),
+    .reload_done      (reload_done),
     .capture_late     (capture_late),
     .drain_active     (drain_active),
     .sram_write       (sram_write),
     .reload_read      (reload_read),
-    .hold_rescaling   (b_first_busy || c_first_busy),
+    .first_in_b       (b_first_busy),
+    .hold_rescaling   (c_first_busy || d_first_busy || e_first_busy),
     .reload_data_valid(reload_data_valid),
     .fifo_in_valid    (fold_valid[2] && !fold_to_sram[2]),
     .fifo_in_ready    (fifo_in_ready),

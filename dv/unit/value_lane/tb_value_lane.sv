@@ -129,28 +129,28 @@ module tb_value_lane;
     expected_early = (count == 1) ? identity : partial[count%2];
     expected = combine(expected_early, expected_late, use_max);
 
-    // hold load, then rescale with the first product
+    // hold load, then rescale as the first product leaves the multiplier
     max_mode   <= use_max;
     hold_load  <= 1'b1;
     hold_value <= hold;
     @(posedge clk);
     idle_inputs();
-    for (int unsigned index = 0; index <= count + 2; index++) begin
+    for (int unsigned index = 0; index <= count + 3; index++) begin
       idle_inputs();
       if (index < count) begin
         prob  <= slots[index].p;
         value <= slots[index].v;
         gate  <= slots[index].gated;
       end
-      if (index == 0) begin
+      if (index == 1) begin
         rescale <= !use_max;
         shift <= ShiftW'(shift_amount);
         shift_flush <= flush;
       end
-      mac_first_next <= index == 0;
-      capture_early <= index == count + 1;
-      early_empty <= index == count + 1 && count == 1;
-      capture_late <= index == count + 2;
+      mac_first_next <= index == 1;
+      capture_early <= index == count + 2;
+      early_empty <= index == count + 2 && count == 1;
+      capture_late <= index == count + 3;
       @(posedge clk);
     end
     idle_inputs();
