@@ -7,6 +7,7 @@ module gxa_value_lane
     localparam int unsigned ShiftW = 9
 ) (
     input logic clk,
+    input logic rst_n,
 
     // MODE
     input logic max_mode_next,  // pooled max: fold with max instead of add
@@ -14,7 +15,7 @@ module gxa_value_lane
     // PRODUCT STAGE
     input fp32_t prob,
     input fp32_t value,
-    input logic  gate,   // addend replaced by the identity
+    input logic  gate,   // addend replaced by the identity, taken with prob and value
 
     // HOLD REGISTER
     input logic               hold_load,
@@ -39,7 +40,7 @@ module gxa_value_lane
   logic  max_mode;
   logic  mac_first;  // start the even partial from the hold register
   logic  mac_second;  // start the odd partial from the identity
-  logic  gate_q;
+  logic  [1:0] gate_q;  // follows the two multiplier stages
   fp32_t hold_q;
   fp32_t loop_sum;
   fp32_t loop_a;
@@ -54,7 +55,10 @@ module gxa_value_lane
   // The mode is registered in every lane, one flop feeding all 1,024 being too
   // slow. The extra cycle is safe because the descriptor holds still over a
   // job and its first product reaches the lanes several cycles after the start.
-  always_ff @(posedge clk) max_mode <= max_mode_next;
+  always_ff @(posedge clk) begin
+    if (!rst_n) max_mode <= 1'b0;
+    else max_mode <= max_mode_next;
+  end
 
   // -0 leaves every sum unchanged, including -0 itself
   assign identity = max_mode ? Fp32NegInf : 32'h8000_0000;
@@ -65,6 +69,7 @@ module gxa_value_lane
   // Weights and values are flushed where they enter, so only the product
   // needs the subnormal range.
   gxa_fp32_mul #(
+      .Stages           (2),
       .Subnormals       (1'b1),
       .SubnormalOperands(1'b0)
   ) u_mul (
@@ -75,9 +80,12 @@ module gxa_value_lane
       .product(product)
   );
 
-  always_ff @(posedge clk) gate_q <= gate;
+  always_ff @(posedge clk) begin
+    if (!rst_n) gate_q <= '1;
+    else gate_q <= {gate_q[0], gate};
+  end
 
-  assign addend = gate_q ? identity : product;
+  assign addend = gate_q[1] ? identity : product;
 
   // ---------------------------------------------------------------------------
   // HOLD REGISTER AND RESCALE
@@ -93,8 +101,13 @@ module gxa_value_lane
   // Each lane registers its own phase controls. One flop feeding all 1,024
   // lanes left the select tree in the loop's adder cycle.
   always_ff @(posedge clk) begin
-    mac_first  <= mac_first_next;
-    mac_second <= mac_first;
+    if (!rst_n) begin
+      mac_first  <= 1'b0;
+      mac_second <= 1'b0;
+    end else begin
+      mac_first  <= mac_first_next;
+      mac_second <= mac_first;
+    end
   end
 
   always_comb begin
@@ -112,9 +125,9 @@ module gxa_value_lane
     return value_in;
   endfunction
 
-  assign max_first = gate_q ? quieted(hold_q) : fp32_max(hold_q, product);
-  assign max_second = gate_q ? Fp32NegInf : quieted(product);
-  assign max_loop = gate_q ? quieted(loop_sum) : fp32_max(loop_sum, product);
+  assign max_first = gate_q[1] ? quieted(hold_q) : fp32_max(hold_q, product);
+  assign max_second = gate_q[1] ? Fp32NegInf : quieted(product);
+  assign max_loop = gate_q[1] ? quieted(loop_sum) : fp32_max(loop_sum, product);
 
   always_comb begin
     if (mac_first) max_a = max_first;
@@ -138,9 +151,15 @@ module gxa_value_lane
   // ---------------------------------------------------------------------------
   // DRAIN REGISTERS
   // ---------------------------------------------------------------------------
+  // Reset as well, so the lane's outputs are known from reset on
   always_ff @(posedge clk) begin
-    if (capture_early) drain_early <= early_empty ? identity : loop_sum;
-    if (capture_late) drain_late <= loop_sum;
+    if (!rst_n) begin
+      drain_early <= '0;
+      drain_late  <= '0;
+    end else begin
+      if (capture_early) drain_early <= early_empty ? identity : loop_sum;
+      if (capture_late) drain_late <= loop_sum;
+    end
   end
 
 endmodule
