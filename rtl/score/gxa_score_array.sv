@@ -31,7 +31,7 @@ module gxa_score_array
   localparam int unsigned LoadReads = QueryLanes * Segments;
   localparam int unsigned LoadCountW = $clog2(LoadReads + 1);
   localparam int unsigned TreeStages = SumTreeStages;
-  localparam int unsigned MulStages = 1;  // gxa_fp32_mul
+  localparam int unsigned MulStages = 2;  // gxa_fp32_mul, both multiplies
   localparam int unsigned AddStages = 2;  // gxa_fp32_add
   localparam int unsigned Depth = TreeStages + MulStages + AddStages;
   localparam int unsigned FactorTap = TreeStages - MulStages - 1;  // feeds scale x kscale
@@ -378,10 +378,15 @@ module gxa_score_array
   fp32_t score[QueryLanes];
 
   // The scale is held for the whole job, so a register here keeps the input
-  // delay of the descriptor out of the one-stage multiply at no cost in latency.
+  // delay of the descriptor out of the multiply at no cost in latency.
   always_ff @(posedge clk) score_scale <= job_desc.score_scale;
 
-  gxa_fp32_mul u_factor (
+  // The factor feeds all eight lanes, and both multiplies register the
+  // mantissa product before rounding to meet the clock. The factor latency
+  // hides behind the sum tree, and dot x factor adds one cycle to the array.
+  gxa_fp32_mul #(
+      .Stages(MulStages)
+  ) u_factor (
       .clk    (clk),
       .en     (advance),
       .a      (score_scale),
@@ -401,7 +406,9 @@ module gxa_score_array
         .sum    (dot[lane])
     );
 
-    gxa_fp32_mul u_scale (
+    gxa_fp32_mul #(
+        .Stages(MulStages)
+    ) u_scale (
         .clk    (clk),
         .en     (advance),
         .a      (dot[lane]),
