@@ -3,7 +3,8 @@
 # DEFINES is a comma list or "-". Writes OUT_DIR/TOP.v, OUT_DIR/stages and
 # OUT_DIR/sources.f, and fails when synthesis fails or misses the clock.
 # SYNTH_KEEP_MODULES may name modules that are built once (space list), and
-# SYNTH_EFFORT may replace the effort "high".
+# SYNTH_EFFORT may replace the effort "high", and SYNTH_AIM (below 1) the share
+# of the period that synthesis builds for.
 set -euo pipefail
 top=$1
 out_dir=$2

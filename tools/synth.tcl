@@ -69,6 +69,11 @@ set effort high
 if {[info exists env(SYNTH_EFFORT)] && $env(SYNTH_EFFORT) ne ""} {
   set effort $env(SYNTH_EFFORT)
 }
+# SYNTH_AIM below 1 builds for that share of the period, so the slack reported
+# at the full period is the margin held in reserve.
+if {[info exists env(SYNTH_AIM)] && $env(SYNTH_AIM) ne ""} {
+  set_layout_estimate -figures [list aim $env(SYNTH_AIM)]
+}
 synthesize -effort $effort -stages $out_dir/stages
 
 # REPORTS
