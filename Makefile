@@ -248,7 +248,11 @@ limit-max:
 # MUTANTS: every row of the table on a copy of HEAD; fails on an unwaived
 # survivor or an undecided row
 mutants:
-	MUTANT_JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh
+	MUTANT_JOBS=$(JOBS) MUTANT_TIMEOUT=$(TEST_TIMEOUT) dv/mutants/run.sh $(BUILD)/mutants
+
+# front end of one module, which a mutated source must pass to count as built
+mutant-front-%:
+	$(LINT_SLANG) -f $(RTL_LIST) --top $*
 
 # PROTOCOL MODEL, outside CI
 model:

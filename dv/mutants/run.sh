@@ -1,458 +1,190 @@
 #!/usr/bin/env bash
-# Usage: run.sh [-j JOBS] [--with PATH]... [ID...]
+# Usage: run.sh WORK_DIR
 set -uo pipefail
 
-usage() {
-  cat << 'TEXT'
-Usage: run.sh [-j JOBS] [--with PATH]... [ID...]
-
-Applies each row of dv/mutants/mutants.tsv (every row when no ID is given) to
-its own copy of the HEAD commit in build/mutants/ID and runs the row's test,
-and any test that dv/mutants/added_tests.tsv adds to the row, in that copy.
-
-  -j JOBS      rows run at once (MUTANT_JOBS, default: the number of cores)
-  --with PATH  lay a working-tree file or folder over the commit, for a test
-               or waiver that is not committed yet; the output names it
-  --with PATH=SOURCE
-               lay the file or folder SOURCE over PATH instead
-
-MUTANT_TIMEOUT is the wall-clock limit of one row in seconds (default 900).
-A survivor listed in dv/mutants/equivalent.tsv is checked with eqy against the
-unchanged module and counts as equivalent only when that proof passes.
-
-The exit status is 1 when a row survives that dv/mutants/waived.tsv does not
-waive and eqy does not prove equivalent, or when a row cannot be decided
-(timeout, simulator crash, ambiguous line), and 2 when the table or the
-waivers cannot be read.
-TEXT
-}
-
-root=$(cd "$(dirname "$0")/../.." && pwd)
-cd "$root" || exit 2
-
-jobs=${MUTANT_JOBS:-$(nproc)}
+work=$(realpath -m "${1:?usage: run.sh WORK_DIR}")
+jobs=${MUTANT_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-900}
-overlays=()
-ids=()
-while [ $# -gt 0 ]; do
-  case $1 in
-    -j)
-      jobs=$2
-      shift 2
-      ;;
-    --with)
-      overlays+=("$2")
-      shift 2
-      ;;
-    -h | --help)
-      usage
-      exit 0
-      ;;
-    -*)
-      echo "unknown option $1" >&2
-      exit 2
-      ;;
-    *)
-      ids+=("$1")
-      shift
-      ;;
-  esac
+cd "$(dirname "$0")/../.." || exit 1
+
+# Make in a copy must not inherit the caller's command-line variables, or a
+# BUILD given to the outer make sends every copy's results to one folder.
+unset MAKEFLAGS MFLAGS MAKELEVEL
+
+# COMMITTED TREE
+rm -rf "$work"
+mkdir -p "$work/results" || exit 1
+git archive --format=tar -o "$work/tree.tar" HEAD || exit 1
+unpack() { mkdir -p "$1" && tar -xf "$work/tree.tar" -C "$1"; }
+unpack "$work/clean" || exit 1
+echo "commit $(git rev-parse HEAD)"
+[ -z "$(git status --porcelain --untracked-files=no)" ] || echo "uncommitted changes are not part of this run"
+
+tables=$work/clean/dv/mutants
+rows() { grep -v -e '^#' -e '^id'$'\t' "$tables/$1"; }
+listed() { cut -f1 "$tables/$1" | grep -qx "$2"; }
+
+# TABLE CHECKS
+awk -F'\t' '
+  function bad(text) { print FILENAME ":" FNR ": " text; failed = 1 }
+  /^#/ || $1 == "id" { next }
+  FILENAME ~ /mutants.tsv$/ {
+    if (NF != 9 || $1 in row || $2 !~ /^(control|datapath)$/) bad("malformed or repeated row")
+    row[$1] = 1
+    next
+  }
+  NF != 2 || $2 == "" || !($1 in row) || $1 in listed { bad("needs a row of the table and a reason") }
+  { listed[$1] = 1 }
+  FILENAME ~ /waived.tsv$/ { waived++ }
+  END {
+    if (waived > 2) bad(waived " rows waived, at most 2 allowed")
+    if (length(row) == 0) bad("no rows")
+    exit failed
+  }' "$tables/mutants.tsv" "$tables/waived.tsv" "$tables/equivalent.tsv" || exit 1
+
+throttle() { while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done; }
+
+# BASELINE
+# A test that fails on the unchanged tree cannot kill anything, so the run
+# stops there.
+for test in $(rows mutants.tsv | cut -f9 | sort -u); do
+  throttle
+  (make -C "$work/clean" TEST_TIMEOUT="$limit" "test-$test" > "$work/clean/test-$test.log" 2>&1
+    grep -qx PASS "$work/clean/build/test/$test.status" || echo "baseline: test $test fails" >> "$work/baseline") &
 done
-
-work=$root/build/mutants
-results=$work/results
-build_rules=$root/tools/sim_build.mk
-
-# SOURCE TREE
-commit=$(git rev-parse HEAD) || exit 2
-mkdir -p "$work"
-rm -rf "$results" "$work/head" "$work/baseline"
-mkdir -p "$results" "$work/head"
-git archive --format=tar HEAD > "$work/tree.tar" || exit 2
-rm -rf "$work/overlay"
-for spec in "${overlays[@]}"; do
-  path=${spec%%=*}
-  source=${spec#*=}
-  if [ ! -e "$source" ]; then
-    echo "--with $spec: no such file or folder" >&2
-    exit 2
-  fi
-  mkdir -p "$work/overlay/$(dirname "$path")"
-  cp -r "$source" "$work/overlay/$path" || exit 2
-  tar --exclude=build -rf "$work/tree.tar" -C "$work/overlay" "$path" || exit 2
+for module in $(rows mutants.tsv | cut -f4 | xargs -n1 basename -s .sv | sort -u); do
+  throttle
+  (timeout "$limit" make -C "$work/clean" "mutant-front-$module" > "$work/clean/front-$module.log" 2>&1 ||
+    echo "baseline: front end refuses $module" >> "$work/baseline") &
 done
-tar -xf "$work/tree.tar" -C "$work/head" || exit 2
-
-echo "commit $commit"
-if [ -n "$(git status --porcelain --untracked-files=no)" ]; then
-  echo "the working tree has uncommitted changes; the rows run on the commit, not on them"
-fi
-if [ ${#overlays[@]} -gt 0 ]; then
-  echo "laid over the commit from the working tree: ${overlays[*]}"
-  echo "these results belong to the commit plus those files, not to the commit alone"
+wait
+if [ -s "$work/baseline" ]; then
+  cat "$work/baseline"
+  exit 1
 fi
 
-table=$work/head/dv/mutants/mutants.tsv
-waivers=$work/head/dv/mutants/waived.tsv
-equivalents=$work/head/dv/mutants/equivalent.tsv
-added=$work/head/dv/mutants/added_tests.tsv
-
-make_var() {
-  make -s --no-print-directory -C "$work/head" -f Makefile --eval 'print-var-%: ; @echo $($*)' \
-    "print-var-$1"
-}
-lint_front=$(make_var LINT_SLANG)
-rtl_list=$(make_var RTL_LIST)
-if [ -z "$lint_front" ] || [ -z "$rtl_list" ]; then
-  echo "cannot read LINT_SLANG and RTL_LIST from the Makefile" >&2
-  exit 2
-fi
-
-# TABLE AND WAIVERS
-if ! awk -F'\t' '!/^#/ && $1 != "id" && NF != 9 { print FILENAME ":" NR ": " NF " fields, 9 expected"; bad = 1 }
-  END { exit bad }' "$table"; then
-  exit 2
-fi
-all_ids=$(awk -F'\t' '!/^#/ && $1 != "id" { print $1 }' "$table")
-if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids <<< "$all_ids"
-fi
-for id in "${ids[@]}"; do
-  if ! grep -qx "$id" <<< "$all_ids"; then
-    echo "$id: no such row" >&2
-    exit 2
-  fi
-done
-
-# read_reasons FILE ARRAY: fills ARRAY with id -> reason from a table of rows
-read_reasons() {
-  local file=$1 id reason
-  local -n into=$2
-  [ -f "$file" ] || return 0
-  while IFS=$'\t' read -r id reason; do
-    case $id in '' | '#'* | id) continue ;; esac
-    if [ -z "$reason" ] || ! grep -qx "$id" <<< "$all_ids"; then
-      echo "${file##*/}: $id needs a row of the table and a reason" >&2
-      exit 2
-    fi
-    into[$id]=$reason
-  done < "$file"
-}
-declare -A waived=() equivalent=()
-read_reasons "$waivers" waived
-read_reasons "$equivalents" equivalent
-if [ ${#waived[@]} -gt 2 ]; then
-  echo "waived.tsv waives ${#waived[@]} rows, at most 2 are allowed" >&2
-  exit 2
-fi
-
-tests_of() {
-  awk -F'\t' -v id="$1" '!/^#/ && $1 == id { print $9 }' "$table"
-  if [ -f "$added" ]; then
-    awk -F'\t' -v id="$1" '!/^#/ && $1 == id { print $2 }' "$added"
-  fi
-}
-
-# ONE TEST IN ONE COPY
-# Prints pass, fail, timeout, crash or build error. The testbench is built on
-# its own first, so a source the simulator refuses is never taken for a kill.
-run_test() {
-  local dir=$1 test=$2 seconds=$3 rc status
-  if [ "$seconds" -le 0 ]; then
-    echo timeout
-    return
-  fi
-  (cd "$dir" && timeout -k 10 "$seconds" \
-    make --no-print-directory -f Makefile -f "$build_rules" "sim-build-$test") \
-    > "$dir/build-$test.log" 2>&1
-  rc=$?
-  if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
-    echo timeout
-    return
-  elif [ $rc -ne 0 ]; then
-    echo "build error"
-    return
-  fi
-  (cd "$dir" && timeout -k 10 $((seconds + 30)) \
-    make --no-print-directory "test-$test" TEST_TIMEOUT="$seconds") > "$dir/test-$test.log" 2>&1
-  rc=$?
-  status=$(cat "$dir/build/test/$test.status" 2>/dev/null)
-  case $status in
-    PASS) echo pass ;;
-    "FAIL exit 124" | "FAIL exit 137") echo timeout ;;
-    "FAIL exit "*)
-      if [ "${status#FAIL exit }" -ge 128 ]; then echo crash; else echo fail; fi
-      ;;
-    *)
-      if [ $rc -eq 124 ] || [ $rc -eq 137 ]; then echo timeout; else echo "crash"; fi
-      ;;
-  esac
-}
-
-# The lint front end must also take the mutated module, because a source that
-# the simulator accepts can still be refused there (an index out of bounds).
-front_end() {
-  (cd "$1" && $lint_front -f "$rtl_list" --top "$2") > "$1/front-$2.log" 2>&1
+# APPLY
+# The old text must fill a whole line. Of several such lines the one nearest
+# the drawn line is changed, and a tie counts as a gone line.
+apply() {
+  OLD=$3 NEW=$4 awk -v drawn="$2" '
+    BEGIN { best = -1 }
+    { text[NR] = $0 }
+    $0 == ENVIRON["OLD"] {
+      hits++
+      distance = NR > drawn ? NR - drawn : drawn - NR
+      if (best < 0 || distance < best) { best = distance; at = NR; tie = 0 }
+      else if (distance == best) tie = 1
+    }
+    END {
+      if (!hits || tie) exit 1
+      for (i = 1; i <= NR; i++) print (i == at ? ENVIRON["NEW"] : text[i]) > (FILENAME ".new")
+      print at, hits
+    }' "$1" && mv "$1.new" "$1"
 }
 
 # EQUIVALENCE
-# The file list is flattened to absolute paths, because eqy runs the front end
-# in its own folder.
-flat_list() {
-  local dir=$1 list=$2 entry
+flat() {
   while read -r entry; do
     case $entry in
-      '') ;;
-      '-f '*) flat_list "$dir" "${entry#-f }" ;;
-      *) echo "$dir/$entry" ;;
+      -f\ *) flat "$1" "${entry#-f }" ;;
+      ?*) echo "$1/$entry" ;;
     esac
-  done < "$dir/$list"
+  done < "$1/$2"
 }
 
-# Prints proved, or why not. The mutated module is the top of both designs.
-prove_equivalent() {
-  local copy=$1 module=$2 seconds=$3 rc
-  local run=$copy/eqy
-  rm -rf "$run"
-  mkdir -p "$run"
-  flat_list "$work/baseline" "$rtl_list" > "$run/gold.f"
-  flat_list "$copy" "$rtl_list" > "$run/gate.f"
-  cat > "$run/$module.eqy" << EQY
+prove() {
+  local copy=$1 module=$2
+  mkdir -p "$copy/eqy"
+  flat "$work/clean" rtl/gxa.f > "$copy/eqy/gold.f"
+  flat "$copy" rtl/gxa.f > "$copy/eqy/gate.f"
+  cat > "$copy/eqy/$module.eqy" << EOF
 [gold]
-read_slang --top $module -f $run/gold.f
+read_slang --top $module -f $copy/eqy/gold.f
 prep -top $module
 
 [gate]
-read_slang --top $module -f $run/gate.f
+read_slang --top $module -f $copy/eqy/gate.f
 prep -top $module
 
 [strategy sby]
 use sby
 depth 2
 engine smtbmc bitwuzla
-EQY
-  if [ "$seconds" -le 0 ]; then
-    echo "not proved (no time left)"
-    return
-  fi
-  (cd "$run" && timeout -k 10 "$seconds" eqy -f -j 1 -d work "$module.eqy") > "$run/eqy.log" 2>&1
-  rc=$?
-  if [ $rc -eq 0 ] && grep -q "Successfully proved designs equivalent" "$run/eqy.log"; then
-    echo proved
-  elif [ $rc -eq 124 ] || [ $rc -eq 137 ]; then
-    echo "not proved (eqy timeout)"
-  else
-    echo "not proved (eqy exit $rc)"
-  fi
-}
-
-throttle() {
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-}
-
-# BASELINE
-# Every test runs once on the unchanged copy. A test that fails there cannot
-# judge a mutant, and a row left with no such test is not run.
-mkdir -p "$work/baseline"
-tar -xf "$work/tree.tar" -C "$work/baseline"
-mapfile -t needed < <(for id in "${ids[@]}"; do tests_of "$id"; done | sort -u)
-for test in "${needed[@]}"; do
-  throttle
-  run_test "$work/baseline" "$test" "$limit" > "$results/base-$test" &
-done
-mapfile -t modules < <(for id in "${ids[@]}"; do
-  awk -F'\t' -v id="$id" '!/^#/ && $1 == id { n = split($4, part, "/"); sub(/\.sv$/, "", part[n]); print part[n] }' "$table"
-done | sort -u)
-for module in "${modules[@]}"; do
-  throttle
-  (if front_end "$work/baseline" "$module"; then echo pass; else echo fail; fi) > "$results/front-$module" &
-done
-wait
-
-baseline_of() {
-  cat "$results/base-$1" 2>/dev/null || echo "no result"
+EOF
+  (cd "$copy/eqy" && timeout "$limit" eqy -f -j 1 -d work "$module.eqy") > "$copy/eqy/eqy.log" 2>&1 &&
+    grep -q "Successfully proved designs equivalent" "$copy/eqy/eqy.log"
 }
 
 # ONE ROW
 run_row() {
-  local id=$1 kind unit file line operator old new test
-  IFS=$'\t' read -r _ kind unit file line operator old new test \
-    < <(awk -F'\t' -v id="$id" '!/^#/ && $1 == id' "$table")
-  local copy=$work/$id started=$SECONDS module=${file##*/}
-  module=${module%.sv}
-  local -a usable=() skipped=()
-  local note="" result="" where
+  local id=$1 copy=$work/$1 row kind file line old new test module where note="" result="" rc
+  row=$(rows mutants.tsv | awk -F'\t' -v id="$id" '$1 == id')
+  kind=$(cut -f2 <<< "$row")
+  file=$(cut -f4 <<< "$row")
+  line=$(cut -f5 <<< "$row")
+  old=$(cut -f7 <<< "$row")
+  new=$(cut -f8 <<< "$row")
+  test=$(cut -f9 <<< "$row")
+  module=$(basename -s .sv "$file")
 
-  for test in $(tests_of "$id"); do
-    if [ "$(baseline_of "$test")" = pass ]; then usable+=("$test"); else skipped+=("$test"); fi
-  done
-  if [ ${#skipped[@]} -gt 0 ]; then
-    note="${skipped[*]} fails without the mutant"
-  fi
-
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar -xf "$work/tree.tar" -C "$copy"
-
-  # Use the drawn line while it reads as drawn. Otherwise the old text is taken
-  # where it now stands. Of several copies the one nearest the drawn line is
-  # taken, and a tie is left undecided rather than guessed.
-  where=$(OLD="$old" NEW="$new" python3 - "$copy/$file" "$line" << 'PY'
-import os
-import sys
-
-path, drawn = sys.argv[1], int(sys.argv[2])
-old, new = os.environ["OLD"], os.environ["NEW"]
-copies = 1
-try:
-    lines = open(path).read().split("\n")
-except FileNotFoundError:
-    print("gone")
-    sys.exit(0)
-if 0 < drawn <= len(lines) and lines[drawn - 1] == old:
-    index = drawn - 1
-else:
-    hits = sorted((abs(i + 1 - drawn), i) for i, text in enumerate(lines) if text == old)
-    if not hits:
-        print("gone")
-        sys.exit(0)
-    if len(hits) > 1 and hits[0][0] == hits[1][0]:
-        print("ambiguous %d" % len(hits))
-        sys.exit(0)
-    index = hits[0][1]
-    copies = len(hits)
-lines[index] = new
-open(path, "w").write("\n".join(lines))
-print(index + 1, copies)
-PY
-  )
-
-  local copies=1
-  case $where in
-    gone) result="line gone" ;;
-    ambiguous*) result="line ambiguous (${where#ambiguous } copies equally near, not run)" ;;
-    [0-9]*' '[0-9]*)
-      copies=${where#* }
-      where=${where% *}
-      ;;
-    *) result="runner error (could not apply the row)" ;;
-  esac
-  if [ -z "$result" ] && [ "$where" != "$line" ]; then
-    note="${note:+$note; }drawn at line $line, applied at line $where"
-    if [ "$copies" -gt 1 ]; then note="$note, the nearest of $copies copies"; fi
-  fi
-  if [ -z "$result" ] && [ ${#usable[@]} -eq 0 ]; then
-    result="not run (unit test fails)"
-  fi
-  if [ -z "$result" ]; then
-    if [ "$(cat "$results/front-$module" 2>/dev/null)" != pass ]; then
-      note="${note:+$note; }lint front end not checked, $module fails it without the mutant"
-    elif ! front_end "$copy" "$module"; then
-      result="build error (no kill)"
-      note="${note:+$note; }lint front end refuses $module"
-    fi
+  unpack "$copy"
+  if ! where=$(apply "$copy/$file" "$line" "$old" "$new"); then
+    result="line gone"
+    where=$line
+  else
+    [ "${where% *}" = "$line" ] || note="drawn at line $line; "
+    [ "${where#* }" = 1 ] || note="${note}nearest of ${where#* } copies; "
+    where=${where% *}
   fi
 
   if [ -z "$result" ]; then
-    local outcome killer="" timed_out="" crashed=""
-    for test in "${usable[@]}"; do
-      outcome=$(run_test "$copy" "$test" $((limit - (SECONDS - started))))
-      case $outcome in
-        "build error")
-          result="build error (no kill)"
-          break
-          ;;
-        fail)
-          killer=$test
-          break
-          ;;
-        timeout) timed_out="$timed_out $test" ;;
-        crash) crashed="$crashed $test" ;;
-      esac
-    done
-    if [ -n "$result" ]; then
-      :
-    elif [ -n "$killer" ]; then
-      result="killed"
-      note="${note:+$note; }by $killer"
-    elif [ -n "$timed_out" ]; then
-      result="timeout (no kill)"
-      note="${note:+$note; }limit ${limit} s reached in${timed_out}"
-    elif [ -n "$crashed" ]; then
-      result="simulator crash (no kill)"
-      note="${note:+$note; }in${crashed}"
-    elif [ -n "${equivalent[$id]:-}" ]; then
-      local proof
-      proof=$(prove_equivalent "$copy" "$module" $((limit - (SECONDS - started))))
-      if [ "$proof" = proved ]; then
-        result="survived, proved equivalent"
-        note="${note:+$note; }eqy: ${equivalent[$id]}"
-      else
-        result="survived"
-        note="${note:+$note; }listed as equivalent, $proof, log $copy/eqy/eqy.log"
-      fi
-    elif [ -n "${waived[$id]:-}" ]; then
-      result="survived, waived"
-      note="${note:+$note; }${waived[$id]}"
-    else
-      result="survived"
-    fi
+    timeout "$limit" make -C "$copy" "mutant-front-$module" > "$copy/front.log" 2>&1 &&
+      timeout "$limit" make -C "$copy" "sim-build-$test" > "$copy/build.log" 2>&1
+    rc=$?
+    [ $rc -eq 0 ] || result="build error"
+    [ $rc -ne 124 ] || result=timeout
+  fi
+  if [ -z "$result" ]; then
+    make -C "$copy" TEST_TIMEOUT="$limit" "test-$test" > "$copy/test.log" 2>&1
+    local status check
+    status=$(cat "$copy/build/test/$test.status" 2>/dev/null)
+    check=$(grep -m1 -E 'TEST FAILED|ERROR:|FATAL:' "$copy/build/test/$test.log" 2>/dev/null | cut -c1-90)
+    case $status in
+      PASS) result=survived ;;
+      "FAIL exit 124" | "FAIL exit 137") result=timeout ;;
+      "FAIL exit "?? | "FAIL exit "?)
+        if [ -n "$check" ]; then result=killed note="$note$check"; else result=undecided; fi
+        ;;
+      *) result=undecided note="$note${status:-no status}" ;;
+    esac
   fi
 
-  local list
-  list=$(tests_of "$id" | paste -sd, -)
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$kind" "$unit" "$list" "$result" "$note" > "$results/$id"
+  if [ "$result" = survived ] && listed equivalent.tsv "$id"; then
+    if prove "$copy" "$module"; then result=equivalent note="${note}eqy proof passed"; else result=unproved note="${note}log $copy/eqy/eqy.log"; fi
+  elif [ "$result" = survived ] && listed waived.tsv "$id"; then
+    result=waived note="${note}waived.tsv"
+  fi
+  printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$kind" "$file" "$where" "$test" "$result" "$note" > "$work/results/$id"
 }
 
-for id in "${ids[@]}"; do
+for id in $(rows mutants.tsv | cut -f1); do
   throttle
   run_row "$id" &
 done
 wait
 
 # REPORT
-for test in "${needed[@]}"; do
-  state=$(baseline_of "$test")
-  if [ "$state" != pass ]; then
-    echo "baseline: $test gives '$state' without a mutant, log build/mutants/baseline/test-$test.log"
-  fi
-done
-printf '%s\t%s\t%s\t%s\t%s\t%s\n' id kind unit tests result note
-for id in "${ids[@]}"; do
-  if [ -s "$results/$id" ]; then
-    cat "$results/$id"
-  else
-    printf '%s\t\t\t\trunner error (no result)\t\n' "$id"
-  fi
-done | tee "$results/table.tsv"
-
-count() {
-  awk -F'\t' -v want="$1" '$5 ~ want { n++ } END { print n + 0 }' "$results/table.tsv"
-}
-killed=$(count '^killed$')
-survived=$(count '^survived$')
-waived_count=$(count '^survived, waived$')
-equivalent_count=$(count '^survived, proved equivalent$')
-build_errors=$(count '^build error')
-gone=$(count '^line gone$')
-not_run=$(count '^not run')
-timeouts=$(count '^timeout')
-undecided=$(count '^(simulator crash|line ambiguous|runner error)')
-echo "summary: ${#ids[@]} rows on ${commit:0:12}${overlays:+ with working-tree files}:" \
-  "$killed killed, $survived survived, $waived_count survived and waived," \
-  "$equivalent_count survived and proved equivalent," \
-  "$build_errors build error, $gone line gone, $timeouts timeout," \
-  "$not_run not run (unit test fails), $undecided undecided"
-
-for id in "${!waived[@]}"; do
-  if ! awk -F'\t' -v id="$id" '$1 == id && $5 == "survived, waived" { found = 1 } END { exit !found }' \
-    "$results/table.tsv"; then
-    if printf '%s\n' "${ids[@]}" | grep -qx "$id"; then
-      echo "note: $id is waived but did not survive"
-    fi
-  fi
-done
-
-[ "$survived" -eq 0 ] && [ "$timeouts" -eq 0 ] && [ "$undecided" -eq 0 ]
+printf 'id\tkind\tline\ttest\tresult\tnote\n'
+for id in $(rows mutants.tsv | cut -f1); do
+  cat "$work/results/$id" 2>/dev/null || printf '%s\t\t\t\tno result\t\n' "$id"
+done | tee "$work/results/table.tsv"
+awk -F'\t' '
+  { count[$5]++ }
+  END {
+    printf "%d rows: %d killed, %d equivalent, %d waived, %d survived, %d unproved, ", NR,
+      count["killed"], count["equivalent"], count["waived"], count["survived"], count["unproved"]
+    printf "%d build error, %d line gone, %d timeout, %d undecided\n",
+      count["build error"], count["line gone"], count["timeout"], count["undecided"] + count["no result"]
+    exit count["killed"] + count["equivalent"] + count["waived"] != NR
+  }' "$work/results/table.tsv"
