@@ -7,9 +7,9 @@ jobs=${MUTANT_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-900}
 cd "$(dirname "$0")/../.." || exit 1
 
-# Make in a copy must not inherit the caller's command-line variables, or a
-# BUILD given to the outer make sends every copy's results to one folder.
-unset MAKEFLAGS MFLAGS MAKELEVEL
+# Make exports its command-line variables, and a BUILD or SEED inherited here
+# would send every copy's results to one folder or change the tests.
+unset MAKEFLAGS MFLAGS MAKELEVEL BUILD SEED
 
 # COMMITTED TREE
 rm -rf "$work"
