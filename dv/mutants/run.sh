@@ -139,10 +139,10 @@ run_row() {
   fi
 
   if [ -z "$result" ]; then
-    timeout "$limit" make -C "$copy" "mutant-front-$module" > "$copy/front.log" 2>&1 &&
-      timeout "$limit" make -C "$copy" "sim-build-$test" > "$copy/build.log" 2>&1
+    timeout -k 10 "$limit" make -C "$copy" "mutant-front-$module" > "$copy/front.log" 2>&1 &&
+      timeout -k 10 "$limit" make -C "$copy" "sim-build-$test" > "$copy/build.log" 2>&1
     rc=$?
-    [ $rc -eq 0 ] || result="build error"
+    [ $rc -eq 0 ] || result="build error" note="${note}logs in $copy"
     [ $rc -ne 124 ] || result=timeout
   fi
   if [ -z "$result" ]; then
@@ -154,7 +154,7 @@ run_row() {
       PASS) result=survived ;;
       "FAIL exit 124" | "FAIL exit 137") result=timeout ;;
       "FAIL exit "?? | "FAIL exit "?)
-        if [ -n "$check" ]; then result=killed note="$note$check"; else result=undecided; fi
+        if [ -n "$check" ]; then result=killed note="$note$check"; else result=undecided note="$note$status without a check message"; fi
         ;;
       *) result=undecided note="$note${status:-no status}" ;;
     esac
@@ -164,6 +164,8 @@ run_row() {
     if prove "$copy" "$module"; then result=equivalent note="${note}eqy proof passed"; else result=unproved note="${note}log $copy/eqy/eqy.log"; fi
   elif [ "$result" = survived ] && listed waived.tsv "$id"; then
     result=waived note="${note}waived.tsv"
+  elif listed waived.tsv "$id" || listed equivalent.tsv "$id"; then
+    note="${note:+$note; }listed as a survivor but $result"
   fi
   printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$kind" "$file" "$where" "$test" "$result" "$note" > "$work/results/$id"
 }
