@@ -100,11 +100,11 @@ prove() {
   flat "$copy" rtl/gxa.f > "$copy/eqy/gate.f"
   cat > "$copy/eqy/$module.eqy" << EOF
 [gold]
-read_slang --top $module -f $copy/eqy/gold.f
+read_slang --allow-toplevel-iface-ports --top $module -f $copy/eqy/gold.f
 prep -top $module
 
 [gate]
-read_slang --top $module -f $copy/eqy/gate.f
+read_slang --allow-toplevel-iface-ports --top $module -f $copy/eqy/gate.f
 prep -top $module
 
 [strategy sby]
@@ -167,6 +167,7 @@ run_row() {
   elif listed waived.tsv "$id" || listed equivalent.tsv "$id"; then
     note="${note:+$note; }listed as a survivor but $result"
   fi
+  note=${note%; }
   printf '%s\t%s\t%s:%s\t%s\t%s\t%s\n' "$id" "$kind" "$file" "$where" "$test" "$result" "$note" > "$work/results/$id"
 }
 
