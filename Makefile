@@ -180,8 +180,8 @@ synth-gxa_top: export SYNTH_KEEP_MODULES = gxa_value_lane gxa_sum_tree
 synth-gxa_value_acc: export SYNTH_KEEP_MODULES = gxa_value_lane
 synth-gxa_score_array: export SYNTH_KEEP_MODULES = gxa_sum_tree
 # Full-size figures moved by tens of ps between runs of nearly the same RTL,
-# so these builds aim at 94% of the period and keep the rest as margin.
-synth-gxa_top synth-gxa_value_acc synth-gxa_score_array: export SYNTH_AIM = 0.94
+# so these builds aim at 90% of the period and keep the rest as margin.
+synth-gxa_top synth-gxa_value_acc synth-gxa_score_array: export SYNTH_AIM = 0.90
 
 synth-units:
 	@$(MAKE) -k --no-print-directory $(addprefix synth-,$(SYNTH_UNITS))
