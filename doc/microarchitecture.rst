@@ -252,6 +252,26 @@ masks with zero scores, the softmax sends p = 1 for each unmasked token, and
 the running sum is the count of unmasked rows for mean, and 1.0 (0 when no row
 was unmasked) for sum and max.
 
+Value path arithmetic
+---------------------
+
+The value lanes multiply p by v in two stages, the mantissa product and then
+normalization and rounding. The value accumulator's value x scale multiply and
+the score array's factor and dot x factor multiplies are built the same way.
+Each lane's accumulate loop is a two-stage FP32 add with an even and an odd
+partial sum, and the rescale of a tile's first multiply-accumulate is applied
+to the hold register in the cycle before it.
+
+Results below the smallest FP32 normal are kept in the value path. The lane's
+product and loop add, the rescale (a right shift into the subnormal range,
+rounded to nearest even), the fold adders and the normalizer's multiply all
+produce subnormals, while the score array and the softmax flush them. Weights
+and value elements are flushed where they enter, so the lane's multiplier
+takes normal operands only.
+
+Each lane resets its mode, phase controls, gate pipeline and drain registers,
+so its outputs are known from reset on.
+
 RAMs
 ----
 
