@@ -1,8 +1,8 @@
-// FP32 multiplier in one to three stages, round to nearest even, subnormals flushed to zero or kept.
+// FP32 multiplier in one or two stages, round to nearest even, subnormals flushed to zero or kept.
 module gxa_fp32_mul
   import gxa_pkg::*;
 #(
-    parameter int unsigned Stages = 1,  // 2 registers the product, 3 also its two halves
+    parameter int unsigned Stages = 1,  // 2 registers the mantissa product before rounding
     parameter bit Subnormals = 1'b0,  // 1 keeps subnormal results
     parameter bit SubnormalOperands = Subnormals  // 0 flushes subnormal operands
 ) (
@@ -15,8 +15,8 @@ module gxa_fp32_mul
 
   localparam int unsigned MantW = 24;
 
-  if (Stages < 1 || Stages > 3) begin : g_bad_stages
-    $error("gxa_fp32_mul: Stages must be 1, 2 or 3");
+  if (Stages != 1 && Stages != 2) begin : g_bad_stages
+    $error("gxa_fp32_mul: Stages must be 1 or 2");
   end
 
   if (SubnormalOperands && !Subnormals) begin : g_bad_subnormals
@@ -109,19 +109,7 @@ module gxa_fp32_mul
   // ---------------------------------------------------------------------------
   // MANTISSA PRODUCT
   // ---------------------------------------------------------------------------
-  typedef struct packed {
-    logic sign;
-    logic special;
-    fp32_t special_value;
-    logic [3:0][7:0] exp_field;
-    logic [3:0] overflow;
-    logic [3:0] underflow;
-    logic tiny;
-    logic shift_left;
-    logic [5:0] shift_amount;
-  } side_t;
-
-  side_t side, side_q;
+  logic [2*MantW-1:0] full;
   logic [2*MantW-1:0] full_q;
   logic sign_q;
   logic special_q;
@@ -131,55 +119,36 @@ module gxa_fp32_mul
   logic tiny_q, shift_left_q;
   logic [5:0] shift_amount_q;
 
-  always_comb begin
-    side.sign = sign;
-    side.special = special;
-    side.special_value = special_value;
-    for (int offset = 0; offset < 4; offset++) side.exp_field[offset] = exp_option[offset][7:0];
-    side.overflow = overflow;
-    side.underflow = underflow;
-    side.tiny = tiny;
-    side.shift_left = shift_left;
-    side.shift_amount = shift_amount;
-  end
+  assign full = a_mant * b_mant;
 
-  if (Stages == 3) begin : g_split_product
-    // two 24 x 12 partial products, summed in the second stage
-    localparam int unsigned HalfW = MantW / 2;
-    logic [MantW+HalfW-1:0] low_q, high_q;
-    side_t side_p;
-
+  if (Stages == 2) begin : g_product_stage
     always_ff @(posedge clk) begin
       if (en) begin
-        low_q <= a_mant * b_mant[HalfW-1:0];
-        high_q <= a_mant * b_mant[MantW-1:HalfW];
-        side_p <= side;
-        full_q <= (2 * MantW)'(low_q) + ((2 * MantW)'(high_q) << HalfW);
-        side_q <= side_p;
-      end
-    end
-  end else if (Stages == 2) begin : g_product_stage
-    always_ff @(posedge clk) begin
-      if (en) begin
-        full_q <= a_mant * b_mant;
-        side_q <= side;
+        full_q <= full;
+        sign_q <= sign;
+        special_q <= special;
+        special_value_q <= special_value;
+        overflow_q <= overflow;
+        underflow_q <= underflow;
+        tiny_q <= tiny;
+        shift_left_q <= shift_left;
+        shift_amount_q <= shift_amount;
+        for (int offset = 0; offset < 4; offset++) exp_field_q[offset] <= exp_option[offset][7:0];
       end
     end
   end else begin : g_product_comb
-    assign full_q = a_mant * b_mant;
-    assign side_q = side;
-  end
-
-  always_comb begin
-    sign_q = side_q.sign;
-    special_q = side_q.special;
-    special_value_q = side_q.special_value;
-    for (int offset = 0; offset < 4; offset++) exp_field_q[offset] = side_q.exp_field[offset];
-    overflow_q = side_q.overflow;
-    underflow_q = side_q.underflow;
-    tiny_q = side_q.tiny;
-    shift_left_q = side_q.shift_left;
-    shift_amount_q = side_q.shift_amount;
+    always_comb begin
+      full_q = full;
+      sign_q = sign;
+      special_q = special;
+      special_value_q = special_value;
+      overflow_q = overflow;
+      underflow_q = underflow;
+      tiny_q = tiny;
+      shift_left_q = shift_left;
+      shift_amount_q = shift_amount;
+      for (int offset = 0; offset < 4; offset++) exp_field_q[offset] = exp_option[offset][7:0];
+    end
   end
 
   // ---------------------------------------------------------------------------

@@ -31,7 +31,7 @@ module gxa_score_array
   localparam int unsigned LoadReads = QueryLanes * Segments;
   localparam int unsigned LoadCountW = $clog2(LoadReads + 1);
   localparam int unsigned TreeStages = SumTreeStages;
-  localparam int unsigned MulStages = 3;  // gxa_fp32_mul, both multiplies
+  localparam int unsigned MulStages = 2;  // gxa_fp32_mul, both multiplies
   localparam int unsigned AddStages = 2;  // gxa_fp32_add
   localparam int unsigned Depth = TreeStages + MulStages + AddStages;
   localparam int unsigned FactorTap = TreeStages - MulStages - 1;  // feeds scale x kscale

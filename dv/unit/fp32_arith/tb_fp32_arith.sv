@@ -33,7 +33,6 @@ module tb_fp32_arith;
   fp32_t a, b, sum, product, product_late;
   fp32_t sum_gradual, product_gradual, product_gradual_late;
   fp32_t product_results, product_results_late;
-  fp32_t product_split, product_results_split;
 
   gxa_fp32_add u_add (
       .clk(clk),
@@ -116,28 +115,6 @@ module tb_fp32_arith;
       .a      (a),
       .b      (b),
       .product(product_results_late)
-  );
-
-  gxa_fp32_mul #(
-      .Stages(3)
-  ) u_mul_split (
-      .clk    (clk),
-      .en     (en),
-      .a      (a),
-      .b      (b),
-      .product(product_split)
-  );
-
-  gxa_fp32_mul #(
-      .Stages           (3),
-      .Subnormals       (1'b1),
-      .SubnormalOperands(1'b0)
-  ) u_mul_results_split (
-      .clk    (clk),
-      .en     (en),
-      .a      (a),
-      .b      (b),
-      .product(product_results_split)
   );
 
   // ---------------------------------------------------------------------------
@@ -254,12 +231,6 @@ module tb_fp32_arith;
       compare("mul subnormal results two stages", in_a[count-2], in_b[count-2],
               product_results_late, ref_fp32_mul_results(in_a[count-2], in_b[count-2]));
       if (sum_gradual[30:23] == 8'd0 && sum_gradual[22:0] != '0) subnormal_sums++;
-    end
-    if (count >= 3) begin
-      compare("mul three stages", in_a[count-3], in_b[count-3], product_split,
-              ref_fp32_mul(in_a[count-3], in_b[count-3]));
-      compare("mul subnormal results three stages", in_a[count-3], in_b[count-3],
-              product_results_split, ref_fp32_mul_results(in_a[count-3], in_b[count-3]));
     end
     if (count >= 1) begin
       expected_product = ref_fp32_mul(in_a[count-1], in_b[count-1]);
