@@ -53,8 +53,10 @@ $(BUILD)/test/score_array.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_score_arr
 COVERAGE_RANDOM_STATE := top_random score_array top_faults_slice
 # The longest top-level runs measure figures and add under 0.3% to coverage,
 # so they run in the simulator only, to keep CI on two cores under two hours.
+# top_smoke builds a second full-size model of its own and adds no line,
+# branch or cover point to those of the shared build.
 COVERAGE_SKIP := top_limit_counts top_faults_slice top_limit_tokens top_limit_heads top_util \
-  top_random
+  top_random top_smoke
 # every test in one thread, since make runs them side by side
 SIM_FLAGS += $(SIM_ONE_THREAD)
 # the fault runs start from a random state as well
@@ -227,9 +229,53 @@ $(BUILD)/syn-gate/gxa_top/gxa_top.v: $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f)
 	SYNTH_EFFORT=medium tools/synth.sh gxa_top $(BUILD)/syn-gate/gxa_top syn/gxa.sdc \
 	  $(SYNTH_DEFINES),GXA_REDUCED $(RTL_LIST) || test -f $@
 
-# COVERAGE in Verilator over the unit and top-level tests, less COVERAGE_SKIP
+# COVERAGE in Verilator over the unit and top-level tests, less KNOWN_FAIL and
+# COVERAGE_SKIP. The top-level tests share one build, tb_top_all, and each run
+# picks its test with +test=NAME.
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_UNITS := $(filter-out $(KNOWN_FAIL) $(COVERAGE_SKIP),$(UNIT_TESTS))
+COVERAGE_TOPS := $(filter-out $(KNOWN_FAIL) $(COVERAGE_SKIP),$(TOP_TESTS))
+COVERAGE_RUNS := $(COVERAGE_TOPS) $(COVERAGE_UNITS)
+include tools/coverage.mk
+
+.PHONY: coverage coverage-runs coverage-report
+
 coverage:
-	@BUILD=$(BUILD) SEED=$(SEED) JOBS=$(JOBS) TEST_TIMEOUT=$(TEST_TIMEOUT) dv/coverage.sh
+	@rm -rf $(COVERAGE_DIR) && mkdir -p $(COVERAGE_DIR)
+	@echo "left out of coverage: $(filter $(KNOWN_FAIL) $(COVERAGE_SKIP),$(TOP_TESTS) $(UNIT_TESTS))"
+	@dv/coverage_lists.sh $(COVERAGE_DIR) "$(COVERAGE_UNITS)" "$(COVERAGE_TOPS)"
+	@$(MAKE) -k -j$(JOBS) --no-print-directory coverage-runs || true
+	@dv/summarize.sh $(COVERAGE_DIR) "$(COVERAGE_RUNS)" ""; rc=$$?; \
+	$(MAKE) --no-print-directory coverage-report && exit $$rc
+
+# the top-level runs come first, so their shared build starts first
+coverage-runs: $(COVERAGE_RUNS:%=$(COVERAGE_DIR)/%.status)
+
+# A run passes when it exits 0, prints TEST PASSED and writes its data.
+define coverage_run
+timeout $(TEST_TIMEOUT) $< $(COVERAGE_RUN) $(COVERAGE_DATA)$(COVERAGE_DIR)/$*.dat $(1) \
+	  > $(COVERAGE_DIR)/$*.log 2>&1; rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q "TEST PASSED" $(COVERAGE_DIR)/$*.log && [ -s $(COVERAGE_DIR)/$*.dat ]; \
+	then echo PASS > $@; else echo "FAIL exit $$rc" > $@; fi
+endef
+
+$(COVERAGE_TOPS:%=$(COVERAGE_DIR)/%.status): $(COVERAGE_DIR)/%.status: $(COVERAGE_DIR)/top_all/model
+	@$(call coverage_run,+test=$*)
+
+$(COVERAGE_UNITS:%=$(COVERAGE_DIR)/%.status): $(COVERAGE_DIR)/%.status: $(COVERAGE_DIR)/%/model
+	@$(call coverage_run)
+
+$(COVERAGE_RANDOM_STATE:%=$(COVERAGE_DIR)/%.status): COVERAGE_RUN += $(COVERAGE_RANDOM_STATE_RUN)
+
+# figures of the passed runs, again from the data of the last coverage run
+coverage-report:
+	@cd $(COVERAGE_DIR) && rm -f merged.dat *.info && \
+	data=$$(for test in $(COVERAGE_RUNS); do grep -qsx PASS $$test.status && echo $$test.dat; done); \
+	test -n "$$data" || { echo "COVERAGE FAILED: no test passed"; exit 1; }; \
+	{ $(COVERAGE_MERGE) merged.dat $$data && $(COVERAGE_INFO) lines.info merged.dat && \
+	  $(COVERAGE_BRANCH_INFO) branches.info merged.dat && $(COVERAGE_USER_INFO) points.info merged.dat; } \
+	  > report.log 2>&1 || { cat report.log; echo "COVERAGE FAILED: merge or report"; exit 1; }
+	@python3 dv/coverage_report.py $(COVERAGE_DIR)
 
 # FAULT RUN: 2,000 jobs with the required fault rates, outside CI
 faults:

@@ -9,27 +9,31 @@ DPI. Every test is self-checking, runs on a fixed seed and has a cycle
 watchdog. ``make test`` runs them in the simulator.
 
 Coverage is measured by ``make coverage``, which runs the same testbenches in
-Verilator (``dv/coverage.sh``), merges their line and branch data and reports
-each file under rtl/ except the bound checkers. The target is 90% of lines and
-90% of branches over the whole RTL. Tests in KNOWN_FAIL are left out of the
-figures and named in the output. A build or run failure, a design file that no
-test elaborates, a total below target, a cover point that is never hit, an
-excluded line that a test reaches, or a report line that the script cannot
-parse fails the target.
+Verilator, merges their line and branch data and reports each file under rtl/
+except the bound checkers (``dv/coverage_report.py``). The target is 90% of
+lines and 90% of branches over the whole RTL. Tests in KNOWN_FAIL are left out
+of the figures and named in the output. A build or run failure, a design file
+that no test elaborates, a total below target, a cover point that is never
+hit, an excluded line that a test reaches, or a report line that the script
+cannot parse fails the target. ``make coverage-report`` prints the figures
+again from the data of the last run.
 
 Every figure comes from the full-size build. The longest top-level runs
 (``COVERAGE_SKIP`` in the Makefile: the limit, utilization, random and
 fault-slice tests) measure figures and run in the simulator only. Left out,
 they lower the totals by less than 0.3%, and they would double the coverage
-run on two cores. A file that holds only instances and wires
+run on two cores. ``top_smoke`` is left out as well, because its testbench
+needs a second full-size model and its data added no line, branch or cover
+point to those of the other tests. A file that holds only instances and wires
 (``dv/coverage_no_points.tsv``, each with its reason) has no point that
 Verilator counts, so it passes when a built model has read it. Each unit test
-is built on its own. The top-level tests share one build, because a Verilator model of
-``gxa_top`` takes about 25 CPU minutes to build: ``dv/coverage.sh`` writes a
-module ``tb_top_all`` that includes the testbench environment once and each
-test's ``run_test`` task in a generate block of its own, and each run picks
-its test with ``+test=NAME``. A top-level test is therefore written as follows,
-so that ``make test`` still runs ``tb_NAME`` alone in the simulator:
+is built on its own. The top-level tests share one build, because a Verilator
+model of ``gxa_top`` took 16 CPU minutes to build in a 2-core CI run:
+``dv/coverage_lists.sh`` writes a module ``tb_top_all`` that includes the
+testbench environment once and each test's ``run_test`` task in a generate
+block of its own, and each run picks its test with ``+test=NAME``. A top-level
+test is therefore written as follows, so that ``make test`` still runs
+``tb_NAME`` alone in the simulator:
 
 - ``dv/top/NAME/NAME.svh`` holds the task ``run_test`` and any helpers, and no
   ``initial`` or ``always`` block and no package import.
@@ -37,13 +41,17 @@ so that ``make test`` still runs ``tb_NAME`` alone in the simulator:
   ``gxa_tb_env.svh`` and ``NAME.svh``, and calls ``run_test`` from an
   ``initial`` block.
 - ``dv/top/NAME/files.f`` lists ``dv/top/common/common.f``, the include
-  folders and ``tb_NAME.sv``. A test whose list holds anything else is built
-  alone.
+  folders and ``tb_NAME.sv``. A list that holds anything else fails the
+  coverage run, because the test could not share the build.
 
 The C++ of every model is compiled at -O1, except its run-once code and the
 files that hold the test bodies, which are compiled at -O0. Verilator inlines a
 whole test body into one function, and GCC took over ten minutes on one such
-file at -O1 and about one minute at -O0.
+file at -O1 and about one minute at -O0. Built at -O0 throughout, the shared
+model took 13 CPU minutes instead of 16 but ran ``top_single`` and
+``top_irq`` four to six times slower. The Verilator runtime is compiled once and linked into every
+model, and the testbenches and bound checkers carry no line or branch points
+(``tools/coverage.mk``).
 
 Features and tests
 ------------------
