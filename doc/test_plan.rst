@@ -48,8 +48,8 @@ The C++ of every model is compiled at -O1, except its run-once code and the
 files that hold the test bodies, which are compiled at -O0. Verilator inlines a
 whole test body into one function, and GCC took over ten minutes on one such
 file at -O1 and about one minute at -O0. Built at -O0 throughout, the shared
-model took 13 CPU minutes instead of 16 but ran ``top_single`` and
-``top_irq`` four to six times slower. The Verilator runtime is compiled once and linked into every
+model compiled in about 13 CPU minutes but ran ``top_single`` and
+``top_irq`` four to six times slower than at -O1. The Verilator runtime is compiled once and linked into every
 model, and the testbenches and bound checkers carry no line or branch points
 (``tools/coverage.mk``).
 
