@@ -328,8 +328,11 @@ out at. Cells include the RAM macros.
      - -470.9
      - ``make pnr-reduced-gxa_value_acc``
 
-Full-size synthesis of the engine and of the two largest units, from the
-full-size runs at the slow corner.
+Full-size synthesis of the engine and of the two largest units, at the slow
+corner. These builds aim at 90% of the period (``SYNTH_AIM`` in the Makefile),
+so the slack they report at 2.5 ns is time held back. Runs of nearly the same
+RTL moved by tens of ps (-71, -48 and -110 ps for the score array before its
+multiplies were split), and a margin above that spread is what we ask of them.
 
 .. list-table::
    :header-rows: 1
@@ -342,41 +345,64 @@ full-size runs at the slow corner.
      - slack, ideal clocks (ps)
      - make target
    * - gxa_top (full)
-     - 4,543,502
-     - 449,081
+     - 5,434,760
+     - 545,603
      - 131
-     - -2
-     - -1673.9
+     - +100
+     - -1547.7
      - ``make synth``
    * - gxa_score_array (full)
-     - 867,618
-     - 152,339
+     - 863,524
+     - 153,108
      - 0
-     - -110
-     - -521.2
+     - +24
+     - -383.7
      - ``make synth-gxa_score_array``
    * - gxa_value_acc (full)
-     - 3,290,362
-     - 222,150
+     - 4,133,997
+     - 317,934
      - 4
-     - -244
-     - -1163.3
+     - +156
+     - -706.5
      - ``make synth-gxa_value_acc``
 
 These three are built at medium effort, with the value lane and the sum tree
 synthesized once and placed at every instance, because built flat the
 full-size engine outgrew the memory of the machine (stopped at 12.1 GB after
-16 minutes). With modules built apart, synthesis takes its layout estimate
-from a timing of the whole with longer wires, so these figures are harsher
-than those of the flat units and moved by tens of ps between runs of nearly
-the same RTL (-71, -48 and -110 ps for the score array). All three miss the
-clock by that estimate. The macros of ``gxa_top`` are 47 fakeram7_64x256, 4
-fakeram7_256x256 and 80 fakeregfile_64x64. The score array figure is from RTL
-before the value lane and fold register changes, which do not touch it. The
-worst path of ``gxa_top`` ends on a value lane's output. The value
-accumulator's worst path runs from its tile data input, with 500 ps of input
-delay, into the one-stage value x scale multiply, and the score array's from
-the factor into the one-stage dot x factor multiply.
+16 minutes). ``make synth`` took 7 minutes and 10 GB. The macros of
+``gxa_top`` are 47 fakeram7_64x256, 4 fakeram7_256x256 and 80
+fakeregfile_64x64.
+
+Every one-stage FP32 multiply that ended a worst path now has two stages: the
+mantissa product, then normalization and rounding. These are the value lane's
+p x v, the value accumulator's value x scale, and the score array's factor and
+dot x factor. The engine's latest path by the estimate now runs out of a sum
+tree's last register.
+
+The score array meets the clock by 24 ps only. Synthesis spends spare time on
+area, so every long stage of the block ends a few ps inside its aim, and the
+standalone build is timed with longer wires than the engine. We also split its
+multiplies into three stages (two 24 x 12 partial products, then their sum,
+then rounding). The worst path moved to the first stage of the bias adder,
+and over aims of 90 to 96% the figure scattered from -52 to +104 ps, so we
+kept two stages.
+
+The ideal-clock figure does not judge a block, but its worst paths were read.
+In the engine and in ``gxa_read_port`` alone they start at the head slot
+pointer of the reorder buffer (``head``) and end at the side RAM's read data,
+the ID flags (``id_busy``, ``id_held``) and the slot count (``used``). The
+pointer decodes the head slot, selects its state out of 64 slots and decodes
+its ID. Its first inverter also drives the read address of all 32 register
+files of the data RAM (42 loads, 179 fF against a 46.1 fF limit, a slew of
+2,515 ps), and that cell alone takes 1,180 ps. Synthesis leaves such nets
+unbuffered for layout, and its estimate times the same ``id_busy`` endpoint
+at +177.6 ps. With one BUFx16f on each of the 12 address nets of a copy of
+the read port netlist, the path went from -1,107.5 ps to +307.5 ps, so this
+is a product of ideal-clock timing and not a logic path, and the RTL was left
+as it is. The routed read port meets WC setup with +411.2 ps. Once those
+nets are buffered, the read port's worst path is the timeout compare (a
+32-bit subtract and compare, built as a small ripple adder), at +3.4 ps by the
+estimate of ``make synth-gxa_read_port``.
 
 Layout and sign-off. Slack is from the routed block with extracted
 parasitics. The equivalence column says where the RTL holds an explicit X and
