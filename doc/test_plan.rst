@@ -82,6 +82,11 @@ Features and tests
    * - read ports: reorder, IDs, timeout, stray beats, drain
      - read_port
      - top_timeout, top_stray, top_corners
+   * - read port rate at 200-cycle latency, 4-beat bursts and 10% AR stalls,
+       with the consumer always ready (at least 0.99 beats a cycle in issue
+       order, random order printed) and ready 90% of the time
+     - read_port
+     - top_read_rate
    * - port 0 request merge and beat routing
      - beat_demux
      - every top-level test
@@ -116,8 +121,8 @@ Features and tests
        in FP32 and BF16: BF16 values from 2^-100 to exactly 2^-126, INT8
        value scales near 2^-125 and 2^-110 and exactly 2^-126, scores
        spanning about ±20 and ±60, and pooled sum, mean and max
-     -
-     - top_limit_small_values (in KNOWN_FAIL)
+     - fp32_arith, value_lane, normalizer
+     - top_limit_small_values
    * - output bound, write errors, record writes
      - write_master
      - top_write_error
