@@ -54,5 +54,14 @@ export TNS_END_PERCENT = 100
 
 # TIMING REPAIR
 export HOLD_SLACK_MARGIN = 20
+# In the value accumulator, short and long paths from the tile data input
+# meet at the first-stage product registers, so hold repair pads paths that
+# are close to the setup limit. With no margin the block kept 16.7 ps after
+# global routing and missed WC setup by 39.7 ps once routed, so every repair
+# there keeps 80 ps of setup slack in hand.
+ifeq ($(DESIGN_NAME),gxa_value_acc)
+export SETUP_SLACK_MARGIN = 80
+else
 export SETUP_SLACK_MARGIN = 0
+endif
 export POST_CTS_TCL = $(dir $(DESIGN_CONFIG))cts_hold.tcl
