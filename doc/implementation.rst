@@ -112,6 +112,12 @@ margin of 20 ps, and places macros with a halo of 2 um. Placement density is
   buffers, which left hold failing at the input ports of ``gxa_query_buf``
   (-171.7 ps at WC) and ``gxa_sequencer`` (-10.2 ps). It adds nothing where
   hold is met (``gxa_completion`` came out with the same slacks as before).
+  It keeps the same setup margin as the flow's repairs.
+- Every repair in ``gxa_value_acc`` keeps 80 ps of setup slack in hand, where
+  the other blocks keep none. Its first-stage product registers are reached
+  by long and short paths from the tile data input, and without the margin
+  hold repair padded them until the routed block missed WC setup by 39.7 ps
+  (``make pnr-reduced-gxa_value_acc``).
 
 The 1R1W RAM wrapper uses fakeregfile_64x64, not fakeregfile_128x64. The
 128-row abstract ends its M4 supply stripes 24 nm from its pins, under the
@@ -174,9 +180,12 @@ that go to a macro and are built from flops, so it is laid out at the smaller
 reduced size. The score array had 65,656 cells at the reduced size and
 65,529 at the smaller one, in synthesis of the same RTL. Its size follows the
 query and dimension lanes, which the smaller size keeps, so it is laid out at
-the reduced size above the 40,000 cells. The softmax has 106,802 cells at full size and 29,219 at the reduced
-size. The value accumulator has 257,597 cells at the reduced size and is laid
-out there, because no package size shrinks it (see open items).
+the reduced size above the 40,000 cells. The softmax has 106,802 cells at full
+size and 29,460 at the reduced size. The normalizer has 50,793 cells at full
+size and 49,969 at the reduced size (``make synth-reduced-gxa_normalizer``),
+so it is laid out at full size. The value accumulator has 316,182 cells at
+the reduced size and is laid out there, because no package size shrinks it
+(see open items).
 
 Results
 -------
@@ -286,18 +295,18 @@ out at. Cells include the RAM macros.
      - 1289.3
      - ``make pnr-gxa_beat_demux``
    * - gxa_normalizer
-     - 38,547
-     - 4,977
+     - 50,793
+     - 5,018
      - 0
-     - +14
-     - -218.9
+     - +2
+     - -265.8
      - ``make pnr-gxa_normalizer``
    * - gxa_value_lane
-     - 2,794
-     - 203
+     - 3,412
+     - 289
      - 0
-     - +0
-     - -129.0
+     - +1
+     - -151.5
      - ``make pnr-gxa_value_lane``
    * - gxa_tile_buf (smaller reduced)
      - 38,755
@@ -307,25 +316,25 @@ out at. Cells include the RAM macros.
      - 572.5
      - ``make pnr-small-gxa_tile_buf``
    * - gxa_softmax (reduced)
-     - 29,219
+     - 29,460
      - 5,156
      - 0
-     - +1
-     - -147.7
+     - +2
+     - -171.0
      - ``make pnr-reduced-gxa_softmax``
    * - gxa_score_array (reduced)
-     - 64,954
-     - 11,994
+     - 65,579
+     - 12,262
      - 0
-     - +6
-     - -239.1
+     - +0
+     - -231.4
      - ``make pnr-reduced-gxa_score_array``
    * - gxa_value_acc (reduced)
-     - 257,597
-     - 24,949
+     - 316,182
+     - 34,610
      - 0
      - +3
-     - -470.9
+     - -389.2
      - ``make pnr-reduced-gxa_value_acc``
 
 Full-size synthesis of the engine and of the two largest units, from the
@@ -526,24 +535,24 @@ the proof took it as a free value (``dont_care``).
      - known
      - ``make pnr-gxa_beat_demux``
    * - gxa_normalizer
-     - 26.2
-     - 70.6
-     - 1053.5
-     - 28.7
+     - 33.9
+     - 66.8
+     - 1044.8
+     - 30.1
      - 0
      - 0
      - equivalent, dont_care
      - known
      - ``make pnr-gxa_normalizer``
    * - gxa_value_lane
-     - 205.3
-     - 26.7
-     - 1136.7
-     - 25.7
+     - 203.7
+     - 29.3
+     - 1134.1
+     - 26.6
      - 0
      - 0
      - equivalent, dont_care
-     - cannot run, no reset port
+     - known
      - ``make pnr-gxa_value_lane``
    * - gxa_tile_buf (smaller reduced)
      - 977.9
@@ -556,30 +565,30 @@ the proof took it as a free value (``dont_care``).
      - known
      - ``make pnr-small-gxa_tile_buf``
    * - gxa_softmax (reduced)
-     - 190.8
-     - 65.6
-     - 1217.1
-     - 27.5
+     - 226.5
+     - 66.5
+     - 1251.3
+     - 24.4
      - 0
      - 0
      - equivalent, dont_care
      - known
      - ``make pnr-reduced-gxa_softmax``
    * - gxa_score_array (reduced)
-     - 289.6
-     - 67.0
-     - 1163.5
-     - 30.4
+     - 169.4
+     - 58.6
+     - 1192.7
+     - 24.5
      - 0
      - 0
      - equivalent, dont_care
      - known
      - ``make pnr-reduced-gxa_score_array``
    * - gxa_value_acc (reduced)
-     - 37.4
-     - 56.2
-     - 915.9
-     - 25.4
+     - 72.8
+     - 55.3
+     - 928.1
+     - 23.3
      - 0
      - 0
      - equivalent, dont_care
@@ -608,15 +617,15 @@ output against the reference model in its reduced mode.
      - cycles
      - result
      - make target
-   * - reduced ``gxa_top``, 624,625 cells, 101,594 registers, 32
+   * - reduced ``gxa_top``, 695,559 cells, 111,556 registers, 32
        fakeregfile_64x64 and 0 fakeram macros
      - BF16, 2 queries, 2 heads, d 32, 2 neighbors of 8 tokens
-     - 248
+     - 254
      - status 0, 128 elements match
      - ``make gate-top``
    * -
      - FP32 output, 3 queries, 1 head, d 32, 3 neighbors of 5 tokens
-     - 198
+     - 204
      - status 0, 96 elements match
      - ``make gate-top``
 
@@ -629,24 +638,18 @@ Open items
 These are failures, gaps or weaknesses, each with its cause. None of them is
 waived.
 
-- Three late timing changes landed after the layout runs of their blocks and
-  were not laid out again: the value lane registers its own phase and
-  pooled-max controls and the value accumulator registers the selected row
-  before its fold adders (``gxa_value_lane``, reduced ``gxa_value_acc``), and
-  the normalizer adds its output address a stage early (``gxa_normalizer``).
-  The gate-level top-level test also ran on a netlist from before them.
-
-- ``gxa_value_acc`` is laid out at the reduced size with 257,597 cells, six
-  times the 40,000 cells that layout runs are sized for. No package size
+- ``gxa_value_acc`` is laid out at the reduced size with 316,182 cells, about
+  eight times the 40,000 cells that layout runs are sized for. No package size
   shrinks it, because it needs at least 32 dimension lanes (32 FP32 values a
   RAM row) and two query lanes, which make the 64 lanes of the reduced build.
-  The run passed every step.
-- ``gxa_value_lane`` has registers but no ``rst_n`` and no control outputs,
-  so the reset check cannot run on it and fails. The lanes sit inside
-  ``gxa_value_acc``, whose reset check passes on its own outputs.
-- The score array is laid out at 64,954 cells, above the 40,000 cells that
+  The run passed every step, with the setup margin given under Layout
+  settings.
+- The score array is laid out at 65,579 cells, above the 40,000 cells that
   layout runs are sized for, because no package size shrinks it (see Layout
   list).
+- The normalizer is laid out at full size, above the 40,000 cells that
+  layout runs are sized for, because its reduced build is hardly smaller (see
+  Layout list). The run passed every step.
 - Port delays count from the ideal clock edge, so every path from an input
   port carries hold buffers for the whole tree latency, which is pessimistic
   for a neighbour on the same tree. ``gxa_query_buf`` got about 13,000 hold
