@@ -131,9 +131,9 @@ run that covers the case. A test named here but not yet in the suite is marked
      - medium
      - The rescaled addend is computed from the hold register in the cycle
        before the first multiply-accumulate.
-     - synth-slices (value lane +825 ps at 2.5 ns, slow corner);
-       synth-gxa_value_acc at full size, where no accumulate loop path is
-       among the failing ones
+     - synth-gxa_value_lane (meets 2.5 ns at the slow corner);
+       synth-gxa_value_acc at full size (+156 ps at 90% of the period), where
+       no accumulate loop path is among the latest ones
    * - SR-1
      - The score array starts a tile on its key half alone. A value row that
        returns SLVERR after group 0 was scored is counted in l by group 0 but
