@@ -149,7 +149,7 @@ formal-read_port:
 	cd dv/formal/read_port && $(FORMAL) -f -j $(JOBS) --prefix $(abspath $(BUILD))/formal/read_port read_port.sby \
 	  $(READ_PORT_PROOFS)
 
-# read port drain bound at 4 IDs and 4 slots, outside CI (about 15 minutes)
+# read port drain bound at 4 IDs and 4 slots, outside CI (7 minutes on the release tree)
 formal-drain-4x4:
 	@mkdir -p $(BUILD)/formal
 	cd dv/formal/read_port && $(FORMAL) -f --prefix $(abspath $(BUILD))/formal/read_port read_port.sby drain_4x4
