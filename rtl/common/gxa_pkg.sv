@@ -41,6 +41,8 @@ package gxa_pkg;
 `endif
 
   localparam int unsigned MaxGroups = MaxQueries / QueryLanes;
+  localparam int unsigned StateRows = MaxQueries;  // rows of query, softmax and accumulator state
+  localparam int unsigned MaxGroupSize = 16;  // query heads that share a key/value head
   localparam int unsigned SlotBeats = 4;  // beats a reorder slot, longest burst
   localparam int unsigned PortBeats = PortSlots * SlotBeats;
   localparam int unsigned JobSlots = 4;  // descriptors alive at once
@@ -134,9 +136,11 @@ package gxa_pkg;
 
   // shape word: query count [7:0], head count [15:8], head dimension [23:16],
   // neighbor count [31:24]
-  // format word: chunk length [8:0], key/value format [18:16], output format
-  // [20], mode [25:24], bias enable [28], NaN policy [29]; other bits reserved
-  localparam logic [31:0] DescFormatUsedBits = 32'h3317_01ff;
+  // format word: chunk length [8:0], group size minus one [15:12], key/value
+  // format [18:16], output format [20], mode [25:24], bias enable [28], NaN
+  // policy [29]; other bits reserved
+  localparam logic [31:0] DescFormatUsedBits = 32'h3317_f1ff;
+  localparam int unsigned DescFormatGroupLsb = 12;
 
   typedef struct packed {
     logic [63:0] query_base;
@@ -163,6 +167,13 @@ package gxa_pkg;
     mode_e       mode;
     logic        bias_en;
     logic        nan_propagate;  // 1: pass non-finite key/value rows on
+    logic [3:0]  group_size_m1;  // query heads a key/value head, minus one
+    // Pass shape, set by the descriptor check and not read from memory. A pass
+    // is pass_heads whole query heads of one key/value head.
+    logic [4:0]  pass_heads;
+    logic [7:0]  pass_rows;  // pass_heads x query count
+    logic [4:0]  pass_count;  // passes of the job, head count / pass_heads
+    logic [4:0]  group_passes;  // passes of one key/value head, group size / pass_heads
   } desc_t;
 
   // ---------------------------------------------------------------------------
@@ -205,7 +216,9 @@ package gxa_pkg;
     DetailTableAlign    = 8'h0b,
     DetailScaleAlign    = 8'h0c,
     DetailOutAlign      = 8'h0d,
-    DetailOutSize       = 8'h0e
+    DetailOutSize       = 8'h0e,
+    DetailGroupSize     = 8'h0f,
+    DetailGroupPooled   = 8'h10
   } desc_detail_e;
 
   // detail of DESC_READ_ERROR and QUERY_READ_ERROR
@@ -280,7 +293,7 @@ package gxa_pkg;
   localparam logic [AxilAddrW-1:0] RegCntDroppedWrites = 12'h07c;  // RO
 
   localparam logic [31:0] IdValue = 32'h4758_4131;  // "GXA1"
-  localparam logic [31:0] VersionValue = 32'h0001_0000;
+  localparam logic [31:0] VersionValue = 32'h0001_0001;
   localparam logic [31:0] TimeoutReset = 32'h0010_0000;
   localparam int unsigned RingSizeMinLog2 = 1;
   localparam int unsigned RingSizeMaxLog2 = 16;
@@ -387,6 +400,55 @@ package gxa_pkg;
     logic [8:0] bytes;
     bytes = row_bytes(fmt, head_dim);
     return 3'((bytes + 9'd63) >> 6);
+  endfunction
+
+  // GROUPS AND PASSES
+  // Bit d-1 of entry g-1 is set when d divides g. Built once at elaboration.
+  typedef logic [MaxGroupSize-1:0][MaxGroupSize-1:0] divisor_table_t;
+
+  function automatic divisor_table_t build_divisor_table();
+    divisor_table_t table_bits;
+    table_bits = '0;
+    for (int unsigned g = 1; g <= MaxGroupSize; g++) begin
+      for (int unsigned d = 1; d <= g; d++) begin
+        if (g % d == 0) table_bits[g-1][d-1] = 1'b1;
+      end
+    end
+    return table_bits;
+  endfunction
+
+  localparam divisor_table_t GroupDivisors = build_divisor_table();
+
+  // largest divisor of the group size whose query rows fit the rows of state
+  function automatic logic [4:0] pass_heads_of(logic [3:0] group_size_m1, logic [7:0] query_count);
+    logic [4:0] heads;
+    heads = 5'd1;
+    for (int unsigned d = 2; d <= MaxGroupSize; d++) begin
+      if (GroupDivisors[group_size_m1][d-1] && 12'(d) * 12'(query_count) <= 12'(StateRows)) begin
+        heads = 5'(d);
+      end
+    end
+    return heads;
+  endfunction
+
+  // dividend / divisor for a divisor that divides it, both 1 to 16, from a
+  // compare against the sixteen multiples
+  function automatic logic [4:0] exact_quotient(logic [4:0] dividend, logic [4:0] divisor);
+    logic [4:0] quotient;
+    quotient = 5'd0;
+    for (int unsigned q = 1; q <= MaxGroupSize; q++) begin
+      if (10'(q) * 10'(divisor) == 10'(dividend)) quotient = 5'(q);
+    end
+    return quotient;
+  endfunction
+
+  // the descriptor with its pass shape filled in
+  function automatic desc_t with_pass_shape(desc_t d);
+    d.pass_heads = pass_heads_of(d.group_size_m1, d.query_count);
+    d.pass_rows = 8'(d.pass_heads * d.query_count);
+    d.pass_count = exact_quotient(d.head_count[4:0], d.pass_heads);
+    d.group_passes = exact_quotient(5'(d.group_size_m1) + 5'd1, d.pass_heads);
+    return d;
   endfunction
 
   function automatic logic fp32_is_finite(fp32_t value);
