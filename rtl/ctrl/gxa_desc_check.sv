@@ -21,7 +21,7 @@ module gxa_desc_check
 );
 
   localparam int unsigned ReservedLsb = 'h54 * 8;
-  localparam int unsigned ChecksW = 14;
+  localparam int unsigned ChecksW = 16;
 
   // ---------------------------------------------------------------------------
   // HELPERS
@@ -62,6 +62,11 @@ module gxa_desc_check
     d.mode          = mode_e'(bytes[DescOffFormat*8+24+:2]);
     d.bias_en       = bytes[DescOffFormat*8+28];
     d.nan_propagate = bytes[DescOffFormat*8+29];
+    d.group_size_m1 = bytes[DescOffFormat*8+DescFormatGroupLsb+:4];
+    d.pass_heads    = '0;
+    d.pass_rows     = '0;
+    d.pass_count    = '0;
+    d.group_passes  = '0;
     return d;
   endfunction
 
@@ -140,6 +145,8 @@ module gxa_desc_check
   logic [        7:0] table_low;
   logic [        7:0] rows;
   logic [       15:0] heads_rows;
+  logic [        3:0] head_index;
+  logic [        4:0] pass_heads;
 
   assign attention = decode_desc.mode == ModeAttention;
   assign footprint = row_footprint(decode_desc.kv_fmt, decode_desc.head_dim);
@@ -148,6 +155,11 @@ module gxa_desc_check
       decode_desc.head_stride[7:0] | decode_desc.row_stride[7:0] | decode_desc.value_offset[7:0];
   assign rows = attention ? decode_desc.query_count : 8'd1;
   assign heads_rows = decode_desc.head_count * rows;
+
+  // Head counts above 16 index the table modulo 16, which is harmless because
+  // check 3 fails first for them.
+  assign head_index = 4'(decode_desc.head_count - 8'd1);
+  assign pass_heads = pass_heads_of(decode_desc.group_size_m1, decode_desc.query_count);
 
   always_comb begin
     fail = '0;
@@ -170,11 +182,14 @@ module gxa_desc_check
     fail[DetailScaleAlign-1] = decode_desc.kv_fmt == KvInt8 &&
         (decode_desc.kscale_offset[5:0] | decode_desc.vscale_offset[5:0]) != '0;
     fail[DetailOutAlign-1] = decode_desc.out_base[5:0] != '0;
+    fail[DetailGroupSize-1] = !GroupDivisors[head_index][decode_desc.group_size_m1];
+    fail[DetailGroupPooled-1] = !attention && decode_desc.group_size_m1 != '0;
   end
 
   desc_t                flags_desc;
   logic  [ ChecksW-1:0] flags_fail;
   logic  [        15:0] flags_heads_rows;
+  logic  [         4:0] flags_pass_heads;
   logic  [        31:0] flags_seq;
   logic  [JobSlotW-1:0] flags_slot;
   logic  [        15:0] flags_ring_index;
@@ -186,6 +201,7 @@ module gxa_desc_check
       flags_desc        <= decode_desc;
       flags_fail        <= fail;
       flags_heads_rows  <= heads_rows;
+      flags_pass_heads  <= pass_heads;
       flags_seq         <= decode_seq;
       flags_slot        <= decode_slot;
       flags_ring_index  <= decode_ring_index;
@@ -201,6 +217,7 @@ module gxa_desc_check
   logic [       25:0] needed_bytes;
   logic [ChecksW-1:0] all_fail;
   logic [        7:0] first_detail;
+  desc_t              shaped_desc;
 
   assign elements = flags_heads_rows * flags_desc.head_dim;
   assign needed_bytes = (flags_desc.out_fmt == OutFp32) ? {elements, 2'b0} : {1'b0, elements, 1'b0};
@@ -212,6 +229,15 @@ module gxa_desc_check
     for (int c = ChecksW - 1; c >= 0; c--) begin
       if (all_fail[c]) first_detail = 8'(c + 1);
     end
+  end
+
+  // pass shape, used only by jobs that pass
+  always_comb begin
+    shaped_desc              = flags_desc;
+    shaped_desc.pass_heads   = flags_pass_heads;
+    shaped_desc.pass_rows    = 8'(flags_pass_heads * flags_desc.query_count);
+    shaped_desc.pass_count   = exact_quotient(flags_desc.head_count[4:0], flags_pass_heads);
+    shaped_desc.group_passes = exact_quotient(5'(flags_desc.group_size_m1) + 5'd1, flags_pass_heads);
   end
 
   desc_t                  out_desc;
@@ -231,7 +257,7 @@ module gxa_desc_check
 
   always_ff @(posedge clk) begin
     if (out_load) begin
-      out_desc       <= flags_desc;
+      out_desc       <= shaped_desc;
       out_seq        <= flags_seq;
       out_slot       <= flags_slot;
       out_ring_index <= flags_ring_index;
