@@ -37,7 +37,7 @@
 
 /* RESET AND FIXED VALUES */
 #define GXA_ID_VALUE      0x47584131u
-#define GXA_VERSION_VALUE 0x00010000u
+#define GXA_VERSION_VALUE 0x00010001u
 #define GXA_TIMEOUT_RESET 0x00100000u
 #define GXA_VERSION_MAJOR(v) (((v) >> 16) & 0xffffu)
 #define GXA_VERSION_MINOR(v) ((v) & 0xffffu)
@@ -103,21 +103,28 @@ GXA_STATIC_ASSERT(sizeof(gxa_desc_t) == GXA_DESC_BYTES, "descriptor is 128 bytes
    (((uint32_t)(nbrs) & 0xffu) << GXA_SHAPE_NBR_COUNT_SHIFT))
 
 /* format word */
-#define GXA_FORMAT_CHUNK_LEN_SHIFT 0
-#define GXA_FORMAT_CHUNK_LEN_MASK  0x1ffu
-#define GXA_FORMAT_KV_FMT_SHIFT    16
-#define GXA_FORMAT_KV_FMT_MASK     0x7u
-#define GXA_FORMAT_OUT_FMT_SHIFT   20
-#define GXA_FORMAT_MODE_SHIFT      24
-#define GXA_FORMAT_MODE_MASK       0x3u
-#define GXA_FORMAT_BIAS_EN         (1u << 28)
-#define GXA_FORMAT_NAN_PROPAGATE   (1u << 29)
-#define GXA_FORMAT_USED_BITS       0x331701ffu
+#define GXA_FORMAT_CHUNK_LEN_SHIFT  0
+#define GXA_FORMAT_CHUNK_LEN_MASK   0x1ffu
+#define GXA_FORMAT_GROUP_SIZE_SHIFT 12 /* group size minus one */
+#define GXA_FORMAT_GROUP_SIZE_MASK  0xfu
+#define GXA_FORMAT_KV_FMT_SHIFT     16
+#define GXA_FORMAT_KV_FMT_MASK      0x7u
+#define GXA_FORMAT_OUT_FMT_SHIFT    20
+#define GXA_FORMAT_MODE_SHIFT       24
+#define GXA_FORMAT_MODE_MASK        0x3u
+#define GXA_FORMAT_BIAS_EN          (1u << 28)
+#define GXA_FORMAT_NAN_PROPAGATE    (1u << 29)
+#define GXA_FORMAT_USED_BITS        0x3317f1ffu
 #define GXA_FORMAT(chunk_len, kv_fmt, out_fmt, mode)                                     \
   ((((uint32_t)(chunk_len) & GXA_FORMAT_CHUNK_LEN_MASK) << GXA_FORMAT_CHUNK_LEN_SHIFT) | \
    (((uint32_t)(kv_fmt) & GXA_FORMAT_KV_FMT_MASK) << GXA_FORMAT_KV_FMT_SHIFT) |          \
    (((uint32_t)(out_fmt) & 0x1u) << GXA_FORMAT_OUT_FMT_SHIFT) |                          \
    (((uint32_t)(mode) & GXA_FORMAT_MODE_MASK) << GXA_FORMAT_MODE_SHIFT))
+/* query heads a key/value head, 1 to 16, to be ORed into GXA_FORMAT() */
+#define GXA_FORMAT_GROUP_SIZE(group_size) \
+  ((((uint32_t)(group_size) - 1u) & GXA_FORMAT_GROUP_SIZE_MASK) << GXA_FORMAT_GROUP_SIZE_SHIFT)
+#define GXA_FORMAT_GROUP_SIZE_OF(format) \
+  ((((format) >> GXA_FORMAT_GROUP_SIZE_SHIFT) & GXA_FORMAT_GROUP_SIZE_MASK) + 1u)
 
 enum gxa_kv_fmt {
   GXA_KV_BF16 = 0,
@@ -195,7 +202,9 @@ enum gxa_desc_detail {
   GXA_DETAIL_TABLE_ALIGN = 0x0b,
   GXA_DETAIL_SCALE_ALIGN = 0x0c,
   GXA_DETAIL_OUT_ALIGN = 0x0d,
-  GXA_DETAIL_OUT_SIZE = 0x0e
+  GXA_DETAIL_OUT_SIZE = 0x0e,
+  GXA_DETAIL_GROUP_SIZE = 0x0f,
+  GXA_DETAIL_GROUP_POOLED = 0x10
 };
 
 /* DETAIL OF DESC_READ_ERROR AND QUERY_READ_ERROR */
