@@ -105,14 +105,28 @@ module tb_desc_check;
     return d;
   endfunction
 
+  // the base with a grouped shape and room for any output
+  function automatic bytes_t grouped_desc(int unsigned heads, int unsigned group_size,
+                                          int unsigned queries, int unsigned mode = 0);
+    bytes_t d;
+    d = base_desc();
+    d = put_bits(d, 'h4c, 0, 8, queries);
+    d = put_bits(d, 'h4c, 8, 8, heads);
+    d = put_bits(d, 'h50, 12, 4, group_size - 1);
+    d = put_bits(d, 'h50, 24, 2, mode);
+    d = put(d, 'h20, 64, 64'd1 << 30);
+    return d;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // REFERENCE CHECKS
   // ---------------------------------------------------------------------------
   // Bit n-1 set when check n fails, written from the check table of the
   // interface specification.
-  function automatic logic [13:0] ref_fails(bytes_t d);
-    logic [13:0] f;
+  function automatic logic [15:0] ref_fails(bytes_t d);
+    logic [15:0] f;
     int unsigned queries, heads, dim, nbrs, chunk, kv, out_fmt, mode, footprint, rows, row_bytes;
+    int unsigned group_size;
     logic [31:0] scale;
     logic [63:0] needed;
     bit attention;
@@ -125,12 +139,13 @@ module tb_desc_check;
     kv = get_bits(d, 'h50, 16, 3);
     out_fmt = get_bits(d, 'h50, 20, 1);
     mode = get_bits(d, 'h50, 24, 2);
+    group_size = get_bits(d, 'h50, 12, 4) + 1;
     attention = (mode == 0);
     scale = get(d, 'h40, 32);
 
     for (int b = 'h54; b < 'h80; b++) if (get(d, b, 8) != 0) f[0] = 1;
     for (int i = 0; i < 32; i++) begin
-      if (!(i inside {[0 : 8], [16 : 18], 20, 24, 25, 28, 29}) && get_bits(d, 'h50, i, 1)) f[0] = 1;
+      if (!(i inside {[0 : 8], [12 : 18], 20, 24, 25, 28, 29}) && get_bits(d, 'h50, i, 1)) f[0] = 1;
     end
     f[1] = queries < 1 || queries > MaxQueries;
     f[2] = heads < 1 || heads > MaxHeads;
@@ -151,12 +166,38 @@ module tb_desc_check;
     rows = attention ? queries : 1;
     needed = 64'(heads) * 64'(rows) * 64'(dim) * (out_fmt ? 64'd4 : 64'd2);
     f[13] = get(d, 'h20, 64) < needed;
+    f[14] = heads % group_size != 0;
+    f[15] = !attention && group_size > 1;
     return f;
   endfunction
 
-  function automatic int unsigned first_fail(logic [13:0] f);
-    for (int i = 0; i < 14; i++) if (f[i]) return i + 1;
+  function automatic int unsigned first_fail(logic [15:0] f);
+    for (int i = 0; i < 16; i++) if (f[i]) return i + 1;
     return 0;
+  endfunction
+
+  // Pass shape by search over the divisors of the group size, largest last
+  typedef struct {
+    int unsigned heads;
+    int unsigned rows;
+    int unsigned passes;
+    int unsigned group_passes;
+  } shape_t;
+
+  function automatic shape_t search_shape(bytes_t d);
+    shape_t      shape;
+    int unsigned queries, heads, group_size;
+    queries = get_bits(d, 'h4c, 0, 8);
+    heads = get_bits(d, 'h4c, 8, 8);
+    group_size = get_bits(d, 'h50, 12, 4) + 1;
+    shape.heads = 1;
+    for (int unsigned h = 1; h <= group_size; h++) begin
+      if (group_size % h == 0 && h * queries <= StateRows) shape.heads = h;
+    end
+    shape.rows = shape.heads * queries;
+    shape.passes = heads / shape.heads;
+    shape.group_passes = group_size / shape.heads;
+    return shape;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -168,7 +209,7 @@ module tb_desc_check;
       1: begin
         if (v % 2 == 0) d = put(d, 'h54 + (v * 7) % 44, 8, 8'h01 << (v % 8));
         else begin
-          int unsigned spare[] = '{9, 12, 15, 19, 21, 23, 26, 27, 30, 31};
+          int unsigned spare[] = '{9, 10, 11, 19, 21, 22, 23, 26, 27, 30, 31};
           d = put_bits(d, 'h50, spare[v%spare.size()], 1, 1);
         end
       end
@@ -220,6 +261,15 @@ module tb_desc_check;
           d = put_bits(d, 'h50, 20, 1, 0);  // BF16 output needs half
           d = put(d, 'h20, 64, 64'd2047);
         end
+      end
+      // the base has 2 heads, so every group size from 3 up fails
+      15: d = put_bits(d, 'h50, 12, 4, 2 + v % 14);
+      // Pooled output is one row a head, so the size is set to exactly that
+      // to leave check 14 able to fail in pairs.
+      16: begin
+        d = put_bits(d, 'h50, 24, 2, 1 + v % 3);
+        d = put_bits(d, 'h50, 12, 4, 1);
+        d = put(d, 'h20, 64, 64'd512);
       end
       default: ;
     endcase
@@ -287,6 +337,7 @@ module tb_desc_check;
     bit          read_error;
     logic [7:0]  read_detail;
     int unsigned want_detail;  // 0: passes
+    shape_t      want_shape;
     string       name;
   } case_t;
 
@@ -298,6 +349,8 @@ module tb_desc_check;
   int unsigned        passed_jobs = 0;
   int unsigned        rejected = 0;
   int unsigned        two_fail_pairs = 0;
+  int unsigned        pooled_pairs = 0;
+  int unsigned        grouped_jobs = 0;
   logic        [31:0] next_seq = 0;
 
   task automatic fail(string text);
@@ -314,9 +367,16 @@ module tb_desc_check;
     c.read_error = read_error;
     c.read_detail = read_detail;
     c.want_detail = want;
+    c.want_shape = search_shape(d);
     c.name = name;
     next_seq++;
     pending.push_back(c);
+  endtask
+
+  // a passing job whose pass shape is given rather than searched for
+  task automatic add_shape_case(bytes_t d, string name, shape_t shape);
+    add_case(d, name, 0);
+    pending[$].want_shape = shape;
   endtask
 
   always @(posedge clk) begin
@@ -405,8 +465,28 @@ module tb_desc_check;
                   c.bytes, 'h50, 29, 1
               ) || job_if.desc.vscale_offset !== get(
                   c.bytes, 'h3c, 32
-              )) begin
+              ) || job_if.desc.group_size_m1 !== 4'(get_bits(
+                  c.bytes, 'h50, 12, 4
+              ))) begin
             fail($sformatf("%s: decoded fields wrong", c.name));
+          end
+          if (job_if.desc.group_size_m1 != 0) grouped_jobs++;
+          if (job_if.desc.pass_heads !== 5'(c.want_shape.heads) ||
+              job_if.desc.pass_rows !== 8'(c.want_shape.rows) ||
+              job_if.desc.pass_count !== 5'(c.want_shape.passes) ||
+              job_if.desc.group_passes !== 5'(c.want_shape.group_passes)) begin
+            fail($sformatf(
+                 "%s: pass shape %0d/%0d/%0d/%0d, expected %0d/%0d/%0d/%0d",
+                 c.name,
+                 job_if.desc.pass_heads,
+                 job_if.desc.pass_rows,
+                 job_if.desc.pass_count,
+                 job_if.desc.group_passes,
+                 c.want_shape.heads,
+                 c.want_shape.rows,
+                 c.want_shape.passes,
+                 c.want_shape.group_passes
+                 ));
           end
         end else begin
           rejected++;
@@ -467,7 +547,7 @@ module tb_desc_check;
     end
 
     // one failing field at a time
-    for (int n = 1; n <= 14; n++) begin
+    for (int n = 1; n <= 16; n++) begin
       for (int v = 0; v < 12; v++) begin
         d = break_check(base_desc(), n, v);
         if (first_fail(ref_fails(d)) != n) begin
@@ -478,18 +558,87 @@ module tb_desc_check;
       end
     end
 
-    // two failing fields: the lower detail wins
-    for (int a = 1; a <= 14; a++) begin
-      for (int b = a + 1; b <= 14; b++) begin
+    // Two failing fields: the lower detail wins. The score scale and query
+    // base are not checked in pooled mode, so with check 16 those two pairs
+    // are run but expect detail 16.
+    for (int a = 1; a <= 16; a++) begin
+      for (int b = a + 1; b <= 16; b++) begin
         for (int v = 0; v < 2; v++) begin
-          logic [13:0] f;
+          logic [15:0] f;
+          int unsigned want;
           d = break_check(break_check(base_desc(), b, v), a, v);
           f = ref_fails(d);
+          want = a;
+          if (b == 16 && a inside {8, 9}) begin
+            want = 16;
+            pooled_pairs++;
+          end
           if (f[a-1] && f[b-1]) two_fail_pairs++;
-          if (first_fail(f) != a)
+          if (first_fail(f) != want)
             fail($sformatf("pair %0d+%0d: reference gives %0d", a, b, first_fail(f)));
-          add_case(d, $sformatf("pair %0d+%0d variant %0d", a, b, v), a);
+          add_case(d, $sformatf("pair %0d+%0d variant %0d", a, b, v), want);
         end
+      end
+    end
+
+    // GROUPED JOBS
+    // pass shapes of the examples in the grouped-query attention contract
+    begin
+      typedef struct {
+        int unsigned heads;
+        int unsigned group_size;
+        int unsigned queries;
+        shape_t      shape;
+      } example_t;
+      automatic example_t examples[] = '{
+          '{16, 8, 8, '{8, 64, 2, 1}},
+          '{16, 16, 8, '{8, 64, 2, 2}},
+          '{12, 3, 5, '{3, 15, 4, 1}},
+          '{16, 8, 9, '{4, 36, 4, 2}},
+          '{16, 4, 20, '{2, 40, 8, 2}},
+          '{15, 5, 20, '{1, 20, 15, 5}},
+          '{16, 16, 1, '{16, 16, 1, 1}},
+          '{16, 16, 64, '{1, 64, 16, 16}},
+          '{16, 2, 33, '{1, 33, 16, 2}},
+          '{16, 1, 8, '{1, 8, 16, 1}},
+          '{7, 1, 64, '{1, 64, 7, 1}}
+      };
+      foreach (examples[i]) begin
+        d = grouped_desc(examples[i].heads, examples[i].group_size, examples[i].queries);
+        add_shape_case(d, $sformatf("example H%0d G%0d Nq%0d", examples[i].heads,
+                                    examples[i].group_size, examples[i].queries),
+                       examples[i].shape);
+      end
+
+      // pooled with G = 1 keeps one head a pass
+      d = put_bits(grouped_desc(2, 1, 8), 'h50, 24, 2, 2);
+      add_shape_case(d, "pooled G1", '{1, 8, 2, 1});
+    end
+
+    // malformed grouped descriptors, expected detail given
+    add_case(grouped_desc(12, 8, 8), "H12 G8", 15);
+    add_case(grouped_desc(2, 3, 8), "H2 G3", 15);
+    add_case(grouped_desc(16, 3, 4), "H16 G3", 15);
+    add_case(grouped_desc(15, 2, 4), "H15 G2", 15);
+    add_case(grouped_desc(16, 16, 64, 1), "H16 G16 sum", 16);
+    add_case(grouped_desc(2, 2, 8, 2), "H2 G2 mean", 16);
+    add_case(grouped_desc(4, 2, 1, 3), "H4 G2 max", 16);
+    add_case(grouped_desc(3, 2, 8, 1), "H3 G2 sum, both new checks", 15);
+    add_case(grouped_desc(16, 5, 8, 3), "H16 G5 max, both new checks", 15);
+    add_case(put_bits(grouped_desc(3, 2, 8, 1), 'h4c, 0, 8, 0), "H3 G2 sum, no queries", 2);
+    add_case(put(grouped_desc(12, 8, 8), 'h20, 64, 64'd64), "H12 G8, output too small", 14);
+    add_case(put(grouped_desc(16, 16, 8, 2), 'h08, 64, 64'h8), "H16 G16 mean, neighbor base", 10);
+    add_case(put(grouped_desc(12, 8, 8), 'h60, 8, 1), "H12 G8, reserved byte", 1);
+    add_case(put_bits(grouped_desc(3, 2, 8, 1), 'h50, 0, 9, 0), "H3 G2 sum, chunk length 0", 6);
+
+    // every group size against every query count
+    for (int unsigned g = 1; g <= MaxGroupSize; g++) begin
+      for (int unsigned q = 1; q <= MaxQueries; q++) begin
+        int unsigned heads;
+        heads = g * (MaxHeads / g);
+        d = grouped_desc(heads, g, q);
+        if (ref_fails(d) != 0) fail($sformatf("sweep G%0d Nq%0d fails the reference checks", g, q));
+        add_case(d, $sformatf("sweep H%0d G%0d Nq%0d", heads, g, q), 0);
       end
     end
 
@@ -502,7 +651,7 @@ module tb_desc_check;
     // random fields against the reference
     for (int r = 0; r < 600; r++) begin
       d = base_desc();
-      for (int k = 0; k < 3; k++) d = break_check(d, $urandom_range(1, 14), $urandom_range(0, 11));
+      for (int k = 0; k < 3; k++) d = break_check(d, $urandom_range(1, 16), $urandom_range(0, 11));
       if ($urandom_range(0, 3) == 0) d = keep_valid(d, $urandom_range(0, 13));
       add_case(d, $sformatf("random %0d", r), first_fail(ref_fails(d)));
     end
@@ -510,8 +659,9 @@ module tb_desc_check;
     while (pending.size() != 0 || sent.size() != 0) @(negedge clk);
     repeat (10) @(negedge clk);
 
-    $display("%0d passed, %0d rejected, %0d pairs with both checks failing", passed_jobs, rejected,
-             two_fail_pairs);
+    $display("%0d passed (%0d grouped), %0d rejected, %0d pairs with both checks failing",
+             passed_jobs, grouped_jobs, rejected, two_fail_pairs);
+    $display("%0d pairs of check 16 with a check that pooled mode skips", pooled_pairs);
     if (errors == 0) $display("TEST PASSED (%0d checks)", checks);
     else $display("TEST FAILED errors=%0d checks=%0d", errors, checks);
     $finish;
