@@ -279,7 +279,7 @@ module tb_csr;
 
   initial begin
     add(RegId, AccRo, 32'h4758_4131, '0, 0);
-    add(RegVersion, AccRo, 32'h0001_0000, '0, 0);
+    add(RegVersion, AccRo, 32'h0001_0001, '0, 0);
     add(RegCtrl, AccRw, 32'h0, 32'h1, 0);
     add(RegStatus, AccRo, 32'h5, '0, 0);  // busy and cpl_full inputs are 1
     add(RegJobBaseLo, AccRw, 32'h0, 32'hffff_ff80, 1);
