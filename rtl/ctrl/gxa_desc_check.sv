@@ -156,8 +156,8 @@ module gxa_desc_check
   assign rows = attention ? decode_desc.query_count : 8'd1;
   assign heads_rows = decode_desc.head_count * rows;
 
-  // Head counts above 16 index the table modulo 16, which is harmless because
-  // check 3 fails first for them.
+  // A head count of 0 or above 16 wraps in the table index. This is harmless
+  // because check 3 fails first for such counts.
   assign head_index = 4'(decode_desc.head_count - 8'd1);
   assign pass_heads = pass_heads_of(decode_desc.group_size_m1, decode_desc.query_count);
 
