@@ -581,7 +581,6 @@ module tb_desc_check;
       end
     end
 
-    // GROUPED JOBS
     // pass shapes of the examples in the grouped-query attention contract
     begin
       typedef struct {
