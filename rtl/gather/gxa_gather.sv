@@ -35,7 +35,7 @@ module gxa_gather
     StateOffset = 3'd2,
     StateCount  = 3'd3,
     StateReport = 3'd4,
-    StateRows   = 3'd5
+    StateBursts = 3'd5
   } state_e;
 
   state_e state;
@@ -201,7 +201,7 @@ module gxa_gather
   logic key_busy;
   logic value_busy;
 
-  assign rows_start  = state == StateRows && stream_valid;
+  assign rows_start  = state == StateBursts && stream_valid;
   assign key_start   = rows_start && attention && stream_tokens != '0;
   assign value_start = rows_start && stream_tokens != '0;
 
@@ -251,11 +251,11 @@ module gxa_gather
         StateCount: state <= StateReport;
 
         StateReport: begin
-          state <= StateRows;
+          state <= StateBursts;
           stream_valid <= 1'b1;
         end
 
-        StateRows: begin
+        StateBursts: begin
           if (!rows_start && !key_busy && !value_busy) state <= StateIdle;
         end
 
@@ -276,7 +276,7 @@ module gxa_gather
   // Queries load only once the stream is known to hold tokens. An empty
   // stream gets zero-token tickets, which take no query group, so a loaded
   // group would never be released. The odd groups start once port 0 has
-  // handed out the first burst of group 0, so the first head loads group 0
+  // handed out the first burst of group 0, so the first pass loads group 0
   // first.
   logic odd_wait;
   logic even_out;
@@ -315,7 +315,7 @@ module gxa_gather
     );
   end
 
-  // Heads whose query bursts have all left, on both ports. Port 1 still holds
+  // Passes whose query bursts have all left, on both ports. Port 1 still holds
   // the count of the previous job until its walk starts.
   always_comb begin
     query_heads = (query_heads_issued[0] < query_heads_issued[1]) ? query_heads_issued[0] :

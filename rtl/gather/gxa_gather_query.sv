@@ -1,4 +1,4 @@
-// Query bursts of the groups of one parity, head by head, each once its group is free.
+// Query bursts of the groups of one parity, pass by pass, each once its group is free.
 module gxa_gather_query
   import gxa_pkg::*;
   import gxa_gather_pkg::*;
@@ -19,7 +19,7 @@ module gxa_gather_query
     input  logic                     req_ready,
     output rd_req_t                  req,
     output logic                     busy,
-    output logic    [       HeadW:0] heads_issued    // heads with every burst of this parity issued
+    output logic    [       HeadW:0] heads_issued    // passes with every burst of this parity issued
 );
 
   typedef enum logic [1:0] {
@@ -48,11 +48,11 @@ module gxa_gather_query
   logic [QueryLaneW:0] group_queries;
 
   assign beats_per_query = 3'(job_desc.head_dim >> 5);
-  assign groups = (GroupW + 1)'((job_desc.query_count + 8'(QueryLanes - 1)) >> QueryLaneW);
+  assign groups = (GroupW + 1)'((job_desc.pass_rows + 8'(QueryLanes - 1)) >> QueryLaneW);
   assign query_bytes = {7'd0, job_desc.head_dim, 1'b0};
   assign group_bytes = query_bytes << QueryLaneW;
-  assign head_bytes = 16'(job_desc.query_count) * query_bytes;
-  assign queries_left = job_desc.query_count - (8'(group) << QueryLaneW);
+  assign head_bytes = 16'(job_desc.pass_rows) * query_bytes;
+  assign queries_left = job_desc.pass_rows - (8'(group) << QueryLaneW);
   assign group_queries = (queries_left >= 8'(QueryLanes)) ? (QueryLaneW + 1)'(QueryLanes) :
       (QueryLaneW + 1)'(queries_left);
 
@@ -103,7 +103,7 @@ module gxa_gather_query
         StateIdle: begin
           if (start) begin
             heads_issued <= (groups > (GroupW + 1)'(Parity)) ? '0 :
-                (HeadW + 1)'(job_desc.head_count);
+                (HeadW + 1)'(job_desc.pass_count);
           end
           if (start && groups > (GroupW + 1)'(Parity)) begin
             state <= StateWait;
@@ -135,7 +135,7 @@ module gxa_gather_query
                 state <= StateWait;
                 group <= group + 2;
                 group_addr <= group_addr + AxiAddrW'({group_bytes, 1'b0});
-              end else if (head + 1'b1 < (HeadW + 1)'(job_desc.head_count)) begin
+              end else if (head + 1'b1 < (HeadW + 1)'(job_desc.pass_count)) begin
                 state <= StateWait;
                 head <= head + 1'b1;
                 group <= (GroupW + 1)'(Parity);

@@ -46,7 +46,7 @@ module gxa_gather_rows
   assign scale_start = job_desc.table_base +
       AxiAddrW'(ValueSide ? job_desc.vscale_offset : job_desc.kscale_offset);
   assign scale_beats = 5'((job_desc.chunk_len + 9'd15) >> 4);
-  assign total_tiles = TileCountW'(job_desc.head_count) * TileCountW'(head_tiles);
+  assign total_tiles = TileCountW'(job_desc.pass_count) * TileCountW'(head_tiles);
   assign scale_client = ValueSide ? ClientVscale : ClientKscale;
   assign row_client = ValueSide ? ClientValue : ClientKey;
 
@@ -90,7 +90,8 @@ module gxa_gather_rows
   } nbr_job_t;
 
   logic walk_active;
-  logic [HeadW:0] walk_head;
+  logic [HeadW:0] walk_head;  // pass
+  logic [4:0] walk_group_pass;  // pass within the key/value head
   logic [MaxNeighbors-1:0] walk_left;
   logic [AxiAddrW-1:0] walk_row_base;
   logic [AxiAddrW-1:0] walk_scale_base;
@@ -129,6 +130,7 @@ module gxa_gather_rows
     if (!rst_n || flush) begin
       walk_active <= 1'b0;
       walk_head <= '0;
+      walk_group_pass <= '0;
       walk_left <= '0;
       walk_row_base <= '0;
       walk_scale_base <= '0;
@@ -137,6 +139,7 @@ module gxa_gather_rows
     end else if (start) begin
       walk_active <= |nbr_active;
       walk_head <= '0;
+      walk_group_pass <= '0;
       walk_left <= nbr_active;
       walk_row_base <= row_start;
       walk_scale_base <= scale_start;
@@ -146,13 +149,20 @@ module gxa_gather_rows
       walk_left  <= walk_left & ~walk_pick;
       walk_token <= walk_token + StreamW'(job_desc.chunk_len);
       if ((walk_left & ~walk_pick) == '0) begin
-        if (walk_head + 1'b1 < (HeadW + 1)'(job_desc.head_count)) begin
+        if (walk_head + 1'b1 < (HeadW + 1)'(job_desc.pass_count)) begin
           walk_head <= walk_head + 1'b1;
           walk_left <= nbr_active;
-          walk_row_base <= walk_row_base + AxiAddrW'(job_desc.head_stride);
-          walk_scale_base <= walk_scale_base + AxiAddrW'(job_desc.head_stride);
           walk_token <= '0;
           walk_tile_base <= walk_tile_base + TileCountW'(head_tiles);
+
+          // the passes of one key/value head read the same rows and scales
+          if (walk_group_pass + 5'd1 == job_desc.group_passes) begin
+            walk_group_pass <= '0;
+            walk_row_base <= walk_row_base + AxiAddrW'(job_desc.head_stride);
+            walk_scale_base <= walk_scale_base + AxiAddrW'(job_desc.head_stride);
+          end else begin
+            walk_group_pass <= walk_group_pass + 5'd1;
+          end
         end else begin
           walk_active <= 1'b0;
         end
