@@ -26,7 +26,7 @@ module gxa_sequencer
 
     // GATHER
     input logic               stream_valid,       // pulse, once a job
-    input logic [StreamW-1:0] stream_tokens,      // tokens of each head's stream
+    input logic [StreamW-1:0] stream_tokens,      // tokens of each pass's stream
     input logic [       15:0] gather_masked_nbrs,
 
     // TICKETS
@@ -77,17 +77,17 @@ module gxa_sequencer
   logic [JobSlots-1:0] drop_q;
 
   // LOOP BOUNDS
-  logic [HeadW-1:0] heads_last_q;
+  logic [HeadW-1:0] heads_last_q;  // last pass
   logic [GroupW-1:0] groups_last_q;
   logic [TileW-1:0] tiles_last_q;
   logic [TokenCountW-1:0] last_tokens_q;
-  logic empty_q;  // no tokens in any head
+  logic empty_q;  // no tokens in any pass
 
   // LOOP COUNTERS
-  logic [HeadW-1:0] head_q;
+  logic [HeadW-1:0] head_q;  // pass
   logic [TileW-1:0] tile_q;
   logic [GroupW-1:0] group_q;
-  logic drain_q;  // next ticket is the head's drain-only ticket
+  logic drain_q;  // next ticket is the pass's drain-only ticket
   logic buf_q;
 
   // JOB FLAGS
@@ -311,9 +311,9 @@ module gxa_sequencer
         group_q <= '0;
         drain_q <= 1'b0;
         buf_q <= 1'b0;
-        heads_last_q <= HeadW'(job.desc.head_count - 8'd1);
+        heads_last_q <= HeadW'(job.desc.pass_count - 5'd1);
         groups_last_q <= (job.desc.mode == ModeAttention)
-            ? GroupW'((job.desc.query_count - 8'd1) >> QueryLaneW) : '0;
+            ? GroupW'((job.desc.pass_rows - 8'd1) >> QueryLaneW) : '0;
         input_nonfinite_q <= 1'b0;
         result_nonfinite_q <= 1'b0;
         writes_done_q <= 1'b0;
@@ -332,7 +332,7 @@ module gxa_sequencer
         end
       end
 
-      // advance the loops, group fastest, then tile, then head
+      // advance the loops, group fastest, then tile, then pass
       if (push) begin
         if (drain_q) begin
           drain_q <= 1'b0;
