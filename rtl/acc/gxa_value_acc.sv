@@ -57,7 +57,7 @@ module gxa_value_acc
 
   typedef struct packed {
     logic [SramW-1:0]      data;
-    ticket_t               ticket;  // group replaced for an empty head
+    ticket_t               ticket;  // group replaced for an empty pass
     logic [QueryLaneW-1:0] lane;
     logic [$clog2(RowsPerQuery+1)-1:0] row_in_query;
     fp32_t                 sum;
@@ -76,7 +76,7 @@ module gxa_value_acc
   always_comb begin
     pooled = job_desc.mode != ModeAttention;
     groups = pooled ? (GroupW + 1)'(1) :
-        (GroupW + 1)'((32'(job_desc.query_count) + QueryLanes - 1) >> QueryLaneW);
+        (GroupW + 1)'((32'(job_desc.pass_rows) + QueryLanes - 1) >> QueryLaneW);
     head_dim = ($clog2(DimLanes + 1))'((job_desc.head_dim > 8'(DimLanes)) ? 8'(DimLanes) :
                                        job_desc.head_dim);
   end
@@ -371,7 +371,7 @@ module gxa_value_acc
   // PHASE BOOKKEEPING
   // ---------------------------------------------------------------------------
   // next phase after the one whose first beat is taken: group order within a
-  // tile, then group 0 of the next tile, or of the next head after a last tile
+  // tile, then group 0 of the next tile, or of the next pass after a last tile
   logic [GroupW-1:0] next_group;
   logic next_first;
 
