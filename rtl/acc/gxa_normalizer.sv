@@ -47,7 +47,7 @@ module gxa_normalizer
   always_comb begin
     pooled = job_desc.mode != ModeAttention;
     bf16_out = job_desc.out_fmt == OutBf16;
-    rows = pooled ? 8'd1 : job_desc.query_count;
+    rows = pooled ? 8'd1 : job_desc.pass_rows;
     segments = (SegmentW + 1)'(job_desc.head_dim >> 4);
   end
 
