@@ -19,7 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/*.sv" -match "*job_desc*"
 // Room in the drain FIFO is reserved when a fold is issued, so in_ready is only
 // checked by the bound checker.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/acc/gxa_value_acc.sv" -match "*fifo_in_ready*"
-// The score array takes the job descriptor whole and uses only its mode, head dimension, score scale and bias enable.
+// The score array takes the job descriptor whole and uses only its mode, head dimension, score scale, bias enable
+// and pass heads.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/score/gxa_score_array.sv" -match "*'job_desc'*"
 // ReadLatency states the tile read timing, and each reader builds it into its own pipeline.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/gxa_tile_rd_if.sv" -match "*ReadLatency*"

@@ -19,7 +19,7 @@ module gxa_score_array
     gxa_score_if.source    score_out,
 
     output logic [        31:0] masked_rows,
-    output logic [        15:0] masked_neighbors,  // neighbors masked for one head by INT8 scales
+    output logic [        15:0] masked_neighbors,  // neighbors masked by INT8 scales, per query head
     output logic [MaxHeads-1:0] no_context_mask,
     output logic                nonfinite_used     // unmasked token with a non-finite key or value
 );
@@ -72,10 +72,10 @@ module gxa_score_array
   logic [QueryLanes-1:0] query_nonfinite[2];
 
   // Only an attention ticket with tokens loads its group's queries. The
-  // gather loads a head's query groups only when the head has tokens, so a
+  // gather loads a pass's query groups only when the pass has tokens, so a
   // zero-token or drain-only ticket must neither wait for loaded, read nor
-  // release a group. A group is released once a head, when it is taken for
-  // the head's last tile.
+  // release a group. A group is released once a pass, when it is taken for
+  // the pass's last tile.
   assign ticket_in.ready = rst_n && !flush && !load_valid;
   assign load_needs_queries = attention && !load_ticket.drain_only && load_ticket.tokens != '0;
   assign load_done = !load_needs_queries || (load_returned == LoadCountW'(LoadReads));
@@ -514,14 +514,18 @@ module gxa_score_array
   // ---------------------------------------------------------------------------
   // COUNTS FOR THE JOB RESULT
   // ---------------------------------------------------------------------------
-  // Rows are counted in group 0 only, once a head, as they enter the pipeline.
+  // Rows are counted in group 0 only, once a pass, as they enter the pipeline.
+  // A masked row or neighbor counts once for each query head of the pass.
   logic count_token;
   logic head_first_token;
   logic nbr_masked_any;
   logic [NeighborW-1:0] previous_nbr;
   logic head_has_token;
   logic head_has_token_next;
+  logic [HeadW+4:0] pass_first_head;  // first query head of the pass
 
+  assign pass_first_head = (HeadW + 5)'(returned_meta.ticket.head) *
+      (HeadW + 5)'(job_desc.pass_heads);
   assign count_token = advance && returned_valid && returned_meta.ticket.group == '0 &&
       !returned_meta.ticket.drain_only;
   assign head_first_token = returned_meta.ticket.first_tile && returned_meta.token == '0;
@@ -542,16 +546,21 @@ module gxa_score_array
     end else if (count_token) begin
       if (returned_meta.token_valid) begin
         if ((side.key_mask || side.value_mask) && !nbr_masked_any)
-          masked_rows <= masked_rows + 1'b1;
+          masked_rows <= masked_rows + 32'(job_desc.pass_heads);
         if (!combined_mask && (side.key_nonfinite || side.value_nonfinite)) nonfinite_used <= 1'b1;
         if (nbr_masked_any && (head_first_token || side.value_nbr != previous_nbr)) begin
-          masked_neighbors <= masked_neighbors + 1'b1;
+          masked_neighbors <= masked_neighbors + 16'(job_desc.pass_heads);
         end
         previous_nbr   <= side.value_nbr;
         head_has_token <= head_has_token_next;
       end
       if (returned_meta.last && returned_meta.ticket.last_tile) begin
-        no_context_mask[returned_meta.ticket.head] <= !head_has_token_next;
+        for (int head = 0; head < MaxHeads; head++) begin
+          if ((HeadW + 5)'(head) >= pass_first_head &&
+              (HeadW + 5)'(head) < pass_first_head + (HeadW + 5)'(job_desc.pass_heads)) begin
+            no_context_mask[head] <= !head_has_token_next;
+          end
+        end
       end
     end
   end
