@@ -557,7 +557,7 @@ module gxa_top
       .clk               (clk),
       .rst_n             (rst_n),
       .head_dim          (job_desc.head_dim),
-      .query_count       (job_desc.query_count),
+      .query_count       (job_desc.pass_rows),
       .job_slot          (job_slot),
       .flush             (flush),
       .idle              (query_idle),
