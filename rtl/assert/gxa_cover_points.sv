@@ -251,7 +251,7 @@ module gxa_cover_softmax (
 );
 
   // Lane 0 of each group tracks whether every tile after the first raised its
-  // max, and how many tiles the head has had so far (saturating at 3).
+  // max, and how many tiles the pass has had so far (saturating at 3).
   logic [7:0] streak;
   logic [1:0] tiles  [8];
 
