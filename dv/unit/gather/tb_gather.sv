@@ -202,19 +202,19 @@ module tb_gather;
     exp_tiles = ceil_div(exp_stream_tokens, TileTokens);
     exp_last_tokens = exp_stream_tokens - (exp_tiles - 1) * TileTokens;
 
-    // queries, [head][query][dim], none for an empty stream
+    // queries, [head][query][dim] read pass by pass, none for an empty stream
     if (d.mode == ModeAttention && exp_stream_tokens != 0) begin
-      groups = ceil_div(d.query_count, QueryLanes);
+      groups = ceil_div(d.pass_rows, QueryLanes);
       beats_per_query = d.head_dim / 32;
-      for (int h = 0; h < d.head_count; h++) begin
+      for (int h = 0; h < d.pass_count; h++) begin
         for (int g = 0; g < groups; g++) begin
-          int queries = d.query_count - g * QueryLanes;
+          int queries = d.pass_rows - g * QueryLanes;
           int beats;
           logic [63:0] addr;
           int done = 0;
           if (queries > QueryLanes) queries = QueryLanes;
           beats = queries * beats_per_query;
-          addr  = d.query_base + 64'((h * d.query_count + g * QueryLanes) * beats_per_query * 64);
+          addr  = d.query_base + 64'((h * d.pass_rows + g * QueryLanes) * beats_per_query * 64);
           while (done < beats) begin
             burst_t b;
             int page_left = (4096 - int'(addr[11:0])) / 64;
@@ -241,21 +241,21 @@ module tb_gather;
       end
     end
 
-    // scale vectors and rows, both halves
+    // scale vectors and rows, both halves, pass h on key/value head h / group_passes
     rb = row_bytes_of(d);
     fp = footprint_of(d);
     row_beat_count = ceil_div(rb, 64);
     packed_rows = d.row_stride == 64 * row_beat_count && row_beat_count != 3;
     for (int side = 0; side < 2; side++) begin
       if (side == 0 && d.mode != ModeAttention) continue;
-      for (int h = 0; h < d.head_count; h++) begin
+      for (int h = 0; h < d.pass_count; h++) begin
         int token = 0;
         for (int n = 0; n < d.nbr_count; n++) begin
           logic [63:0] chunk_head;
           int r = 0;
           if (!nbr_active[n]) continue;
           chunk_head = d.table_base + 64'(list_index[n]) * 64'(d.chunk_stride) +
-              64'(h) * 64'(d.head_stride);
+              64'(h / d.group_passes) * 64'(d.head_stride);
           if (d.kv_fmt == KvInt8) begin
             logic [63:0] scale_addr;
             scale_addr = chunk_head + 64'(side == 0 ? d.kscale_offset : d.vscale_offset);
@@ -506,7 +506,7 @@ module tb_gather;
                    fill_count[side], fill_buf[side], fill_tokens[side], buffer, tokens);
             errors++;
           end
-          if (fill_count[side] >= exp_tiles * job_desc.head_count) begin
+          if (fill_count[side] >= exp_tiles * job_desc.pass_count) begin
             $error("side %0d: fill beyond the last tile", side);
             errors++;
           end
@@ -527,7 +527,7 @@ module tb_gather;
       for (int port = 0; port < 2; port++) begin
         if (query_reserve_valid[port]) begin
           automatic int group = int'(query_reserve_group[port]);
-          automatic int queries = int'(job_desc.query_count) - group * QueryLanes;
+          automatic int queries = int'(job_desc.pass_rows) - group * QueryLanes;
           if (queries > QueryLanes) queries = QueryLanes;
           if (group_state[group] != QFree) begin
             $error("group %0d reserved while not free", group);
@@ -715,6 +715,7 @@ module tb_gather;
   task automatic run_job(desc_t d, string name, int flush_after = 0);
     int waited = 0;
     int left;
+    d = with_pass_shape(d);
     @(negedge clk);
     reset_models();
     job_desc = d;
@@ -744,7 +745,7 @@ module tb_gather;
       left = 0;
       for (int s = 0; s < 5; s++) left += expected[s].size();
       if (left == 0 && idle && stream_seen == 1 && models_quiet() &&
-          fill_count[1] == (exp_stream_tokens == 0 ? 0 : exp_tiles * int'(d.head_count)) &&
+          fill_count[1] == (exp_stream_tokens == 0 ? 0 : exp_tiles * int'(d.pass_count)) &&
           fill_count[0] == (d.mode == ModeAttention ? fill_count[1] : 0)) begin
         break;
       end
