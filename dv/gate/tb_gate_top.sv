@@ -255,7 +255,7 @@ module tb_gate_top;
     d.table_bound = neighbors + 1;
     d.tag = 32'h6700_0000 | index;
     d.out_size = 64'(heads * queries * dim * ((out_fmt == OutFp32) ? 4 : 2));
-    return d;
+    return with_pass_shape(d);
   endfunction
 
   function automatic void load_job(int unsigned ring_index, desc_t d);

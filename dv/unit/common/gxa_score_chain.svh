@@ -237,6 +237,7 @@
     job_desc.score_scale = real_to_fp32_bits(ScoreScale);
     job_desc.bias_en = 1'b1;
     job_desc.nan_propagate = nan_propagate;
+    job_desc = with_pass_shape(job_desc);
     for (int nbr = 0; nbr < MaxNeighbors; nbr++) nbr_bias[nbr] = '0;
     for (int head = 0; head < Heads; head++)
       for (int group = 0; group < Groups; group++) begin

@@ -103,6 +103,7 @@ module tb_normalizer;
     job_desc.out_fmt = fmt;
     job_desc.mode = mode;
     job_desc.out_base = base;
+    job_desc = with_pass_shape(job_desc);
     job_slot = JobSlotW'($urandom());
     expect_input_flag = 0;
     expect_result_flag = 0;

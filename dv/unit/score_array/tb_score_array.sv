@@ -279,6 +279,7 @@ module tb_score_array;
     job_desc.head_dim = 8'(head_dim);
     job_desc.score_scale = real_to_fp32_bits(ScoreScale);
     job_desc.bias_en = 1'b1;
+    job_desc = with_pass_shape(job_desc);
     for (int nbr = 0; nbr < MaxNeighbors; nbr++)
       nbr_bias[nbr] = real_to_fp32_bits(real'(nbr) * 0.25);
     @(negedge clk);

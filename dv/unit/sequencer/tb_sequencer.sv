@@ -384,6 +384,7 @@ module tb_sequencer;
     desc.head_count = 8'(c.heads);
     desc.mode = c.mode;
     desc.tag = 32'hc0de_0000 + next_seq;
+    desc = with_pass_shape(desc);
 
     want_detail = '0;
     case (c.end_kind)

@@ -191,6 +191,7 @@ module tb_softmax;
     scenario = scenario_index;
     job_desc = '0;
     job_desc.mode = (scenario == 6) ? ModePoolMean : ModeAttention;
+    job_desc = with_pass_shape(job_desc);
     for (int tile = 0; tile < Tiles; tile++)
       tile_tokens[tile] = (tile == Tiles - 1) ? $urandom_range(TileTokens, 1) : TileTokens;
     for (int position = 0; position < Tiles * TileTokens; position++) begin

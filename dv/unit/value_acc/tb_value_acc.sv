@@ -436,6 +436,7 @@ module tb_value_acc;
     job_desc.head_count = 8'(heads);
     job_desc.head_dim = 8'(dim);
     job_desc.mode = mode;
+    job_desc = with_pass_shape(job_desc);
     job_slot = job_slot + 1'b1;
     expect_head = 0;
     expect_group = 0;
