@@ -711,6 +711,20 @@ module tb_gather;
     return 1;
   endfunction
 
+  // a grouped job, once its pass shape matches the expected one
+  task automatic run_grouped(desc_t d, string name, int heads, int rows, int passes,
+                             int group_passes);
+    desc_t shaped;
+    shaped = with_pass_shape(d);
+    if (shaped.pass_heads != 5'(heads) || shaped.pass_rows != 8'(rows) ||
+        shaped.pass_count != 5'(passes) || shaped.group_passes != 5'(group_passes)) begin
+      $error("%s: pass shape %0d heads %0d rows %0d passes %0d a key/value head", name,
+             shaped.pass_heads, shaped.pass_rows, shaped.pass_count, shaped.group_passes);
+      errors++;
+    end
+    run_job(d, {"grouped ", name});
+  endtask
+
   // run one job, optionally flushed after flush_after cycles
   task automatic run_job(desc_t d, string name, int flush_after = 0);
     int waited = 0;
@@ -841,6 +855,47 @@ module tb_gather;
     d.query_count = 8'(MaxQueries);
     fill_list(d, 0);
     run_job(d, "several tiles a head");
+
+    // grouped heads, pass shape against the worked examples
+    d = base_desc(64, KvBf16, 40, 5, 1);
+    d.head_count = 8'd16;
+    d.query_count = 8'd8;
+    d.group_size_m1 = 4'd7;
+    fill_list(d, 0);
+    run_grouped(d, "H16 G8 Nq8", 8, 64, 2, 1);
+    d.group_size_m1 = 4'd15;
+    run_grouped(d, "H16 G16 Nq8", 8, 64, 2, 2);
+    d = base_desc(32, KvInt8, 24, 4, 1);
+    d.head_count = 8'd16;
+    d.query_count = 8'd9;
+    d.group_size_m1 = 4'd7;
+    fill_list(d, 10);
+    run_grouped(d, "H16 G8 Nq9 int8", 4, 36, 4, 2);
+    d = base_desc(64, KvFp8E4m3, 16, 3, 1);
+    d.head_count = 8'd12;
+    d.query_count = 8'd5;
+    d.group_size_m1 = 4'd2;
+    d.bias_en = 1'b1;
+    fill_list(d, 0);
+    run_grouped(d, "H12 G3 Nq5", 3, 15, 4, 1);
+    d = base_desc(32, KvBf16, 8, 3, 2);
+    d.head_count = 8'd10;
+    d.query_count = 8'd20;
+    d.group_size_m1 = 4'd4;
+    fill_list(d, 0);
+    run_grouped(d, "H10 G5 Nq20", 1, 20, 10, 5);
+    d = base_desc(128, KvInt8, 64, 2, 1);
+    d.head_count = 8'd8;
+    d.query_count = 8'd20;
+    d.group_size_m1 = 4'd3;
+    fill_list(d, 0);
+    run_grouped(d, "H8 G4 Nq20 int8", 2, 40, 4, 2);
+    d = base_desc(32, KvBf16, 4, 2, 1);
+    d.head_count = 8'd16;
+    d.query_count = 8'd1;
+    d.group_size_m1 = 4'd15;
+    fill_list(d, 0);
+    run_grouped(d, "H16 G16 Nq1", 16, 16, 1, 1);
 
     // large chunk index, 64-bit row addresses
     d = base_desc(128, KvBf16, 4, 3, 1);
