@@ -230,13 +230,17 @@
     send_ticket(ticket);
   endtask
 
-  task automatic start_job(mode_e mode, int head_dim, logic nan_propagate);
+  task automatic start_job(mode_e mode, int head_dim, logic nan_propagate, int heads = 0,
+                           int queries = 0, int group_size = 1);
     job_desc = '0;
     job_desc.mode = mode;
     job_desc.head_dim = 8'(head_dim);
     job_desc.score_scale = real_to_fp32_bits(ScoreScale);
     job_desc.bias_en = 1'b1;
     job_desc.nan_propagate = nan_propagate;
+    job_desc.head_count = 8'(heads);
+    job_desc.query_count = 8'(queries);
+    job_desc.group_size_m1 = 4'(group_size - 1);
     job_desc = with_pass_shape(job_desc);
     for (int nbr = 0; nbr < MaxNeighbors; nbr++) nbr_bias[nbr] = '0;
     for (int head = 0; head < Heads; head++)

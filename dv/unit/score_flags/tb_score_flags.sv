@@ -245,6 +245,47 @@ module tb_score_flags;
     end
   endtask
 
+  // H 8, G 4, Nq 16 runs as two passes of four query heads. Every row of pass
+  // 0 is masked, and pass 1 loses neighbor 0 (rows 0 to 39) to its scales.
+  // Each masked row and neighbor counts once for every head of its pass.
+  task automatic grouped_counts();
+    start_job(ModeAttention, DimLanes, 1'b0, 8, 16, 4);
+    if (job_desc.pass_heads != 5'd4 || job_desc.pass_count != 5'd2) begin
+      errors++;
+      $error("grouped counts: pass shape %0d heads, %0d passes", job_desc.pass_heads,
+             job_desc.pass_count);
+    end
+    set_queries(DimLanes);
+
+    // pass 0
+    fill_tile(0, 0, DimLanes);
+    for (int token = 0; token < TileTokens; token++) begin
+      key_mask[0][token]   = token[0];
+      value_mask[0][token] = !token[0];
+    end
+    run_head(0, 1, TileTokens, TileTokens);
+    wait_idle();
+
+    // pass 1
+    fill_tile(0, 0, DimLanes);
+    for (int token = 0; token < 40; token++) begin
+      value_mask[0][token] = 1'b1;
+      value_nbr_masked[0][token] = 1'b1;
+    end
+    run_head(1, 1, TileTokens, TileTokens);
+    wait_idle();
+
+    if (masked_rows != 32'(4 * TileTokens) || masked_neighbors != 16'd4) begin
+      errors++;
+      $error("grouped counts: %0d masked rows and %0d masked neighbors, expected %0d and 4",
+             masked_rows, masked_neighbors, 4 * TileTokens);
+    end
+    if (no_context_mask[7:0] != 8'h0f || no_context_mask[MaxHeads-1:8] != '0) begin
+      errors++;
+      $error("grouped counts: no-context mask %b, expected heads 0 to 3", no_context_mask);
+    end
+  endtask
+
   // Flush in the middle of a phase, then a clean job on the same units.
   task automatic flush_mid_phase();
     int unsigned waited;
@@ -330,6 +371,7 @@ module tb_score_flags;
         key_infinity_everywhere();
         huge_scores();
         no_context();
+        grouped_counts();
         nonfinite_scope();
         flush_mid_phase();
         sustained_rate();
