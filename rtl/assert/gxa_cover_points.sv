@@ -109,7 +109,10 @@ module gxa_cover_sequencer (
     input logic        timed_out,
     input logic        abort_before_start,
     input logic        stream_valid,
-    input logic [15:0] stream_tokens
+    input logic [15:0] stream_tokens,
+    input logic        job_start,
+    input logic [ 3:0] group_size_m1,
+    input logic [ 4:0] pass_heads
 );
 
   cp_abort_running :
@@ -122,6 +125,13 @@ module gxa_cover_sequencer (
   cover property (@(posedge clk) disable iff (!rst_n) end_now && timed_out && aborted);
   cp_empty_stream :
   cover property (@(posedge clk) disable iff (!rst_n) stream_valid && stream_tokens == '0);
+
+  // GROUPED JOBS
+  cp_pass_heads_below_group :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      job_start && group_size_m1 != '0 && pass_heads < 5'(group_size_m1) + 5'd1);
+  cp_group_size_16 :
+  cover property (@(posedge clk) disable iff (!rst_n) job_start && group_size_m1 == 4'hf);
 
 endmodule
 
@@ -154,6 +164,34 @@ module gxa_cover_gather
 
   cp_index_at_bound :
   cover property (@(posedge clk) disable iff (!rst_n) list_take && index_at_bound);
+
+endmodule
+
+// ---------------------------------------------------------------------------
+// GATHER ROW WALK
+// ---------------------------------------------------------------------------
+module gxa_cover_gather_rows (
+    input logic clk,
+    input logic rst_n,
+    input logic kv_reread  // a pass starts on a key/value head read by an earlier pass
+);
+
+  cp_kv_head_reread :
+  cover property (@(posedge clk) disable iff (!rst_n) kv_reread);
+
+endmodule
+
+// ---------------------------------------------------------------------------
+// SCORE ARRAY
+// ---------------------------------------------------------------------------
+module gxa_cover_score_array (
+    input logic clk,
+    input logic rst_n,
+    input logic spans_heads  // a group with tokens holds rows of two query heads
+);
+
+  cp_group_spans_heads :
+  cover property (@(posedge clk) disable iff (!rst_n) spans_heads);
 
 endmodule
 
@@ -363,7 +401,10 @@ bind gxa_sequencer gxa_cover_sequencer u_cover (
     .timed_out(|timeout_hit),
     .abort_before_start(take_aborted),
     .stream_valid(stream_valid),
-    .stream_tokens(16'(stream_tokens))
+    .stream_tokens(16'(stream_tokens)),
+    .job_start(start_q),
+    .group_size_m1(desc_q.group_size_m1),
+    .pass_heads(desc_q.pass_heads)
 );
 
 bind gxa_gather gxa_cover_gather u_cover (
@@ -374,6 +415,23 @@ bind gxa_gather gxa_cover_gather u_cover (
     .list_data(nbr_beat.beat.data),
     .table_bound(job_desc.table_bound),
     .nbr_count(job_desc.nbr_count)
+);
+
+bind gxa_gather_rows gxa_cover_gather_rows u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .kv_reread(walk_push && walk_left == nbr_active && walk_group_pass != '0)
+);
+
+// With query rows not a multiple of the group width, the group that holds the
+// first row of the second head of a pass also holds the last row of the first.
+bind gxa_score_array gxa_cover_score_array u_cover (
+    .clk(clk),
+    .rst_n(rst_n),
+    .spans_heads(ticket_in.valid && ticket_in.ready && attention &&
+                 !ticket_in.ticket.drain_only && ticket_in.ticket.tokens != '0 &&
+                 job_desc.pass_heads > 5'd1 && job_desc.query_count[QueryLaneW-1:0] != '0 &&
+                 8'(ticket_in.ticket.group) == (job_desc.query_count >> QueryLaneW))
 );
 
 bind gxa_dequant gxa_cover_dequant u_cover (
