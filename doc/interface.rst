@@ -98,7 +98,7 @@ may arrive in either order.
    * - 0x004
      - VERSION
      - RO
-     - 0x00010000
+     - 0x00010001
      - major [31:16], minor [15:0]
    * - 0x008
      - CTRL
@@ -359,9 +359,9 @@ A descriptor is 128 bytes, little endian. Reserved bits must be zero.
        neighbor count [31:24]
    * - 0x50
      - 32
-     - format: chunk length [8:0], key/value format [18:16], output format
-       [20], mode [25:24], bias enable [28], NaN policy [29]; other bits
-       reserved
+     - format: chunk length [8:0], group size minus one [15:12],
+       key/value format [18:16], output format [20], mode [25:24], bias
+       enable [28], NaN policy [29]; other bits reserved
    * - 0x54 to 0x7f
      -
      - reserved
@@ -373,6 +373,10 @@ Field values:
 
    * - field
      - values
+   * - group size minus one
+     - G - 1, where G (1 to 16) is the number of query heads that share one
+       key/value head. These bits were reserved in release 1.0, so 0 is
+       multi-head attention with a key/value head for every query head.
    * - key/value format
      - 0 BF16, 1 FP8 E4M3, 2 FP8 E5M2, 3 INT8 with per-row FP32 scales
    * - output format
@@ -433,6 +437,10 @@ code.
      - output size is below head count x rows x head dimension x element size,
        with rows the query count in cross-attention and 1 in pooled modes and
        element size 2 for BF16 and 4 for FP32
+   * - 15
+     - head count is not a multiple of the group size
+   * - 16
+     - pooled mode (sum, mean or max) with a group size above 1
 
 A reduced build checks the same fields against its own limits. Address
 arithmetic wraps at 2^64 and is not checked.
@@ -440,20 +448,26 @@ arithmetic wraps at 2^64 and is not checked.
 Memory layouts
 --------------
 
+The head count H counts query heads. A job with group size G has H / G
+key/value heads, and query head h reads the key and value rows and the INT8
+scales of key/value head floor(h / G). With G = 1 every query head has a
+key/value head of its own.
+
 - Neighbor list: the neighbor count entries of 8 bytes from the neighbor list
   base, each a 32-bit chunk index [31:0] and an FP32 bias [63:32]. The bias is
   ignored when bias enable is clear.
-- Queries: BF16, [head][query][dimension] from the query base, each query head
-  dimension x 2 bytes. Pooled modes read no queries.
-- Key row r of head h of chunk n: table base + n x chunk stride + h x head
-  stride + r x row stride. A value row adds the value offset. A row holds head
-  dimension elements of the key/value format, from the row's first byte.
-- INT8 scales: for chunk n and head h, the chunk length FP32 key scales start at
-  table base + n x chunk stride + h x head stride + key scale offset, and the
-  value scales at the same base + value scale offset. Scale r belongs to row r.
-- Output: [head][query][dimension] in cross-attention and [head][dimension] in
-  pooled modes, BF16 or FP32, rows contiguous from the output base. Every row is
-  a multiple of 64 bytes.
+- Queries: BF16, [query head][query][dimension] from the query base, each
+  query head dimension x 2 bytes. Pooled modes read no queries.
+- Key row r of key/value head j of chunk n: table base + n x chunk stride + j x
+  head stride + r x row stride. A value row adds the value offset. A row holds
+  head dimension elements of the key/value format, from the row's first byte.
+- INT8 scales: for chunk n and key/value head j, the chunk length FP32 key
+  scales start at table base + n x chunk stride + j x head stride + key scale
+  offset, and the value scales at the same base + value scale offset. Scale r
+  belongs to row r.
+- Output: [query head][query][dimension] in cross-attention and
+  [head][dimension] in pooled modes, BF16 or FP32, rows contiguous from the
+  output base. Every row is a multiple of 64 bytes.
 
 FP8 E4M3 has no infinity and its NaN is S.1111.111. FP8 E5M2 follows the IEEE
 rules for infinity and NaN. INT8 values are two's complement.
@@ -461,7 +475,7 @@ rules for infinity and NaN. INT8 values are two's complement.
 Computation
 -----------
 
-For each head and each query q, over the head's token rows j:
+For each query head and each query q, over the query head's token rows j:
 
 - s_j = (q · k_j) x score scale x kscale_j + bias_j, from BF16 products summed
   in FP32, where kscale_j is the row's INT8 key scale (1 otherwise) and bias_j
@@ -480,15 +494,16 @@ output format is written as a subnormal of that format, rounded to nearest
 even. The checks for a zero scale (score scale and INT8 scales) look for
 ±0 only. An output element that overflows is written as computed (±Inf).
 
-The token rows of a head are the chunk rows of every neighbor in list order,
-excluding masked rows. The result does not depend on how rows fall into the
-engine's internal tiles, within the accuracy bound.
+The token rows of a query head are the chunk rows of its key/value head for
+every neighbor in list order, excluding the rows masked for that query head.
+The result does not depend on how rows fall into the engine's internal tiles,
+within the accuracy bound.
 
 Accuracy, on FP32 output with scores spanning ±60: every output element is
-within 2^-9 x max |V| of an exact two-pass softmax (max |V| over the head's
-unmasked value elements), and at least 99% of elements are within 1 BF16 ulp.
-BF16 output adds its own rounding to nearest even, so BF16 results are held to
-the bound plus half an ulp of the exact result.
+within 2^-9 x max |V| of an exact two-pass softmax (max |V| over the query
+head's unmasked value elements), and at least 99% of elements are within 1 BF16
+ulp. BF16 output adds its own rounding to nearest even, so BF16 results are
+held to the bound plus half an ulp of the exact result.
 
 Masking
 -------
@@ -523,15 +538,131 @@ are still consumed.
        unmasked row, job flagged NONFINITE_INPUT
    * - non-finite score of an unmasked row from finite operands
      - every output element of that query is NaN, job flagged NONFINITE_RESULT
-   * - every row of a head masked
-     - that head's output is zeros, job flagged NO_CONTEXT, head set in the
-       no-context mask
+   * - every row of a query head masked
+     - that query head's output is zeros, job flagged NO_CONTEXT, query head
+       set in the no-context mask
    * - every neighbor entry masked as a whole (index, bias or list beat)
      - no query, scale or row is read, every head's output is zeros, job
        flagged NO_CONTEXT
 
-A row is masked as a whole when its key row or its value row is masked. Only
-the head dimension elements of a row are checked for non-finite values.
+A head in this table is a query head. A row is masked as a whole when its key
+row or its value row is masked. Only the head dimension elements of a row are
+checked for non-finite values. In a grouped job a scale or row outcome applies
+to the query heads of the pass that read it (see Grouped jobs).
+
+Grouped jobs
+------------
+
+A job with a group size G above 1 that passes its descriptor checks reports
+exactly what its copy job reports, given the same read responses. The copy
+job is the same job with G = 1, in which every query head has its own copy of
+its key/value head's rows and INT8 scales. The outputs are equal bit for bit,
+and so are the status, the detail, both masked counts and the no-context
+mask.
+
+The engine runs the job as passes, and these show at the ports. A pass holds
+Hp whole query heads of one key/value head. Hp is the largest divisor of G for
+which Hp x Nq, with Nq the query count, is at most the build's rows of state.
+The full build has 64 rows of state, and a reduced build has as many as its
+largest query count. Pass p holds query heads p x Hp to p x Hp + Hp - 1, so a
+job runs H / Hp passes and each key/value head is served by G / Hp passes in
+turn. G = 1 gives one pass a head.
+
+- The neighbor list is read once a job.
+- The queries of every query head are read once.
+- Every pass reads its key/value head's INT8 scale vectors and key and value
+  rows for each neighbor not masked as a whole, so each key/value head is read
+  G / Hp times.
+
+The copy job's responses for the scales and rows of query head h are the ones
+that the pass holding h received. A bad scale beat, row beat or row element
+therefore masks a neighbor or row for the query heads of that pass only, and
+a pass with no unmasked row sets the no-context bit of each of its query
+heads.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - H
+     - G
+     - Nq
+     - Hp
+     - rows a pass
+     - passes
+     - reads of each key/value head
+   * - full
+     - 16
+     - 8
+     - 8
+     - 8
+     - 64
+     - 2
+     - 1
+   * - full
+     - 16
+     - 16
+     - 8
+     - 8
+     - 64
+     - 2
+     - 2
+   * - full
+     - 12
+     - 3
+     - 5
+     - 3
+     - 15
+     - 4
+     - 1
+   * - full
+     - 16
+     - 8
+     - 9
+     - 4
+     - 36
+     - 4
+     - 2
+   * - full
+     - 16
+     - 4
+     - 20
+     - 2
+     - 40
+     - 8
+     - 2
+   * - full
+     - 15
+     - 5
+     - 20
+     - 1
+     - 20
+     - 15
+     - 5
+   * - full
+     - 16
+     - 16
+     - 1
+     - 16
+     - 16
+     - 1
+     - 1
+   * - full
+     - 16
+     - 16
+     - 64
+     - 1
+     - 64
+     - 16
+     - 16
+   * - reduced
+     - 2
+     - 2
+     - 4
+     - 1
+     - 4
+     - 2
+     - 2
 
 Completion record
 -----------------
@@ -550,7 +681,8 @@ A record is 64 bytes, written as one beat.
    * - 0x08
      - tag from the descriptor (0 for DESC_READ_ERROR)
    * - 0x0c
-     - job ring index [15:0], no-context head mask [31:16]
+     - job ring index [15:0], no-context mask [31:16] with bit 16 + h for
+       query head h
    * - 0x10
      - masked neighbor count [15:0], zero [31:16]
    * - 0x14
@@ -630,15 +762,16 @@ Counts are reported for OK, NO_CONTEXT, NONFINITE_RESULT, NONFINITE_INPUT and
 WRITE_ERROR. They are zero for DESC_INVALID and DESC_READ_ERROR and undefined
 for ABORTED, TIMEOUT and QUERY_READ_ERROR.
 
-- The masked neighbor count is the number of (neighbor entry, head) pairs
-  masked as a whole. An entry masked by its index, its bias or its neighbor
-  list beat counts once for every head. A neighbor masked for one head by its
-  INT8 scales counts once for that head, even when both its key and its value
-  scales are bad.
-- The masked row count is the number of (token row, head) pairs of neighbors
-  not masked as a whole for that head, whose key row or value row was masked
-  by an error, poison or a non-finite element. A row whose key and value rows
-  both failed counts once.
+- The masked neighbor count is the number of (neighbor entry, query head)
+  pairs masked as a whole. An entry masked by its index, its bias or its
+  neighbor list beat counts once for every query head. A neighbor masked by
+  the INT8 scales that a pass read counts once for each query head of that
+  pass, even when both its key and its value scales are bad.
+- The masked row count is the number of (token row, query head) pairs of
+  neighbors not masked as a whole for that query head, whose key row or value
+  row was masked by an error, poison or a non-finite element. A row masked in
+  a pass counts once for each query head of that pass, and a row whose key and
+  value rows both failed counts once.
 
 Interrupt
 ---------
