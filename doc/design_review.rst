@@ -167,3 +167,50 @@ run that covers the case. A test named here but not yet in the suite is marked
        it.
      - value_lane and value_acc (masked tokens carrying NaN or Inf),
        score_flags (a non-finite row masked by its other half)
+
+Review of the grouped-query attention plan
+------------------------------------------
+
+The plan for grouped-query attention was reviewed in the same way before its
+design work, by a reviewer who had only the requirements and the plan and
+worked grouped jobs through it. The plan has the fixes below, and the
+interface specification (Grouped jobs) states the pass shape that they lead
+to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - GQ-1
+     - H 16, G 8, Nq 9 with at most floor(64 / Nq) query heads a pass gives
+       passes of 7 and 1 heads (63 and 9 rows). Query prefetch by group never
+       loads groups 2 to 7 of the pass after the short one, so the score
+       array stalls with no read outstanding and no timeout. Row bases taken
+       as pass x R overwrite another head's output with status OK.
+     - high
+     - Hp is the largest divisor of G whose Hp x Nq rows fit the rows of
+       state, so every pass of a job has the same R rows and the per-head
+       rules of release 1.0 hold with R in place of Nq.
+     - top_gqa_shapes (G 8 with Nq 9, G 4 with Nq 20, G 5 with Nq 20,
+       against the reference model and the copy rule), top_gqa_copy
+   * - GQ-2
+     - A reduced build with 16 rows of state runs H 4, G 4, Nq 8 as one pass
+       of 32 rows, past its query, softmax and accumulator state, with status
+       OK.
+     - medium
+     - Hp is computed from the package parameter for rows of state, and the
+       descriptor check of a reduced build uses the same parameter.
+     - top_gqa_reduced (reduced build, H 2, G 2, Nq 4 runs with Hp 1),
+       desc_check
+   * - GQ-3
+     - H 16, G 16, Nq 8 has Hp 8, so the key/value head is read twice, not
+       once as the plan claimed.
+     - low
+     - The plan states G / Hp reads of each key/value head.
+     - top_gqa_reads (key and value beat counts of the memory model equal
+       G / Hp reads of each key/value head)
