@@ -76,6 +76,15 @@ Features and tests
    * - descriptor checks and descriptor read errors
      - desc_check, desc_fetch
      - top_malformed
+   * - group size field, details 15 and 16, pass shape
+     - desc_check
+     - top_gqa_malformed, top_gqa_reduced
+   * - grouped-query attention: passes, copy rule, counts and no-context mask
+       per query head, early ends in a later pass, reads of each key/value
+       head
+     -
+     - top_gqa_shapes, top_gqa_copy, top_gqa_ends, top_gqa_reads,
+       top_random, top_faults_slice
    * - neighbor list, index bound, bias and list errors
      - gather
      - top_masking, top_corners
@@ -134,13 +143,59 @@ Features and tests
      - top_faults, top_random
    * - multiply-accumulate utilization
      -
-     - top_util
+     - top_util, top_gqa_util
    * - reduced build
      - value_acc_reduced, normalizer_reduced
-     -
+     - top_gqa_reduced
    * - reference model and memory model
      - ref_model, axi_mem (and the ``crosscheck`` test)
      -
+
+Grouped-query attention
+-----------------------
+
+Every grouped job is checked against the reference model. A test that checks
+the copy rule (interface specification, Grouped jobs) also runs the copy job on
+the engine, with each fault copied along with the rows it hits, and compares
+the outputs bit for bit and the status, detail, both counts and no-context
+mask of the two records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - checks
+   * - top_gqa_shapes
+     - grouped jobs of several pass shapes, among them G 8 with Nq 9, G 4
+       with Nq 20 and G 5 with Nq 20, where floor(64 / Nq) does not divide G,
+       against the reference model and the copy job
+   * - top_gqa_copy
+     - the copy rule under faults bound to addresses: poison, SLVERR, NaN
+       rows, bad INT8 scales, out-of-bound indices, and every row of one pass
+       masked
+   * - top_gqa_malformed
+     - grouped malformed descriptors rejected with detail 15 (head count not
+       a multiple of G) and 16 (pooled mode with G above 1), with no read
+       issued beyond the descriptor
+   * - top_gqa_ends
+     - an abort and a timeout in a later pass, and a query read error in a
+       later pass's query load, each ending the job with its status while the
+       engine goes on to the next job
+   * - top_gqa_reduced
+     - the reduced build (``GXA_REDUCED``, 4 rows of state) running H 2, G 2,
+       Nq 4 with Hp 1, where Hp = G would need 8 rows
+   * - top_gqa_reads
+     - key and value beat counts of the memory model against G / Hp reads of
+       each key/value head
+   * - top_gqa_util
+     - multiply-accumulate utilization of H 16, G 8, Nq 8, d 128, BF16,
+       16 x 128 tokens at 200-cycle latency and 10% ready stalls, and its read
+       beats against those of the copy job. It runs in ``make test`` as
+       top_util does.
+   * - top_random, top_faults_slice, top_faults (``make faults``)
+     - grouped jobs in the random job mix, with the faults of each run
+   * - crosscheck
+     - grouped jobs of the reference model against the NumPy implementation
 
 Cover points
 ------------
@@ -234,6 +289,20 @@ hit count of each, summed over every bound instance and every test.
    * - cp_dropped_write
      - write master
      - an output beat outside the output buffer is dropped
+   * - cp_kv_head_reread
+     - gather
+     - a pass starts on a key/value head that an earlier pass of the same job
+       has read (G / Hp above 1)
+   * - cp_group_spans_heads
+     - score array
+     - a query group of a pass holds rows of two query heads
+   * - cp_pass_heads_below_group
+     - sequencer
+     - a grouped job runs with fewer query heads a pass than its group size
+       (Hp below G)
+   * - cp_group_size_16
+     - sequencer
+     - a job with group size 16 starts
 
 A cover point that no test reaches is reported as unmet and fails the target,
 and so does a point that no build elaborated.
