@@ -3,12 +3,14 @@ Microarchitecture
 
 The engine runs one job at a time through a fixed pipeline on one clock. A
 job's descriptor is fetched from the job ring and checked, its neighbor list is
-fetched and checked, and then the sequencer walks the heads. For each head the
-query block is loaded, the key and value rows of every unmasked neighbor stream
-in as 64-token tiles, and every tile passes through the score array, the online
-softmax and the value accumulator once per query group of 8 queries. At the end
-of the head the accumulator rows are normalized and written out. The job ends
-in one completion record.
+fetched and checked, and then the sequencer walks the passes. A pass is one
+or more query heads that share a key/value head (see Passes), and without
+grouping it is one head. For each pass the query rows are loaded, the key and
+value rows of every unmasked neighbor stream in as 64-token tiles, and every
+tile passes through the score array, the online softmax and the value
+accumulator once per query group of 8 rows. At the end of the pass the
+accumulator rows are normalized and written out. The job ends in one
+completion record.
 
 This note fixes the boundaries between units. What is seen at the ports and
 registers is in the interface specification.
@@ -80,6 +82,110 @@ cycles without further input, except that the read ports wait for their
 outstanding bursts (see below). The sequencer posts the result of a flushed job
 only when every unit is idle and neither read port has a burst of that slot
 outstanding.
+
+Passes
+------
+
+A job of H query heads with group size G and query count Nq runs as H / Hp
+passes. A pass holds Hp whole query heads of one key/value head and has
+R = Hp x Nq rows of query, softmax and accumulator state, at most
+``StateRows`` (64 in the full build, 4 in the reduced builds). To every unit after the descriptor check
+a pass is what a head was before grouped-query attention: one token stream, its
+own tiles and tickets, one drain and R output rows. Where this note speaks of a
+head on the compute path, it means a pass. Every pass of a job has the same R,
+so query prefetch by group, row release by the last group and row bases work
+as they did with R in place of the query count. A job with group size 1 runs
+one pass a head with R = Nq.
+
+Pass shape
+~~~~~~~~~~
+
+The descriptor check fills four fields of ``desc_t``, which are not read from
+memory, and the units read them from ``job_desc``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+     - formed in
+   * - ``pass_heads``
+     - Hp, the largest divisor of G with Hp x Nq at most ``StateRows``
+     - field-check stage (``pass_heads_of``)
+   * - ``pass_rows``
+     - R = Hp x Nq
+     - output stage, product of the registered Hp and the query count
+   * - ``pass_count``
+     - H / Hp, passes of the job
+     - output stage (``exact_quotient``)
+   * - ``group_passes``
+     - G / Hp, passes of one key/value head
+     - output stage (``exact_quotient``)
+
+No divide is used. ``GroupDivisors`` is a 16 x 16 bit constant of the package,
+built at elaboration, with bit d - 1 of entry g - 1 set when d divides g.
+``pass_heads_of`` takes the largest d of 2 to 16 whose bit is set in entry
+G - 1 and for which d x Nq passes a compare against ``StateRows``, and 1
+otherwise. ``exact_quotient`` compares the dividend against the sixteen
+multiples of the divisor and returns the one that matches. Check 15 reads the
+same table at entry H - 1 and bit G - 1, and check 16 fails a pooled mode with
+a nonzero group field. A head count of 0 or above 16 wraps in the table index,
+which does no harm because check 3 fails first. ``StateRows`` equals
+``MaxQueries``, so a reduced build forms its pass shape from its own rows of
+state.
+
+The descriptor check's checker asserts, for every accepted job, that Hp
+divides G, that Hp x ``pass_count`` is H and Hp x ``group_passes`` is G, that
+R equals Hp x Nq and is at most ``StateRows``, and that no larger divisor of G
+fits.
+
+Walking the passes
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - what changes for passes
+   * - sequencer
+     - The head loop runs over ``pass_count`` passes and the group loop over
+       the groups of ``pass_rows`` rows. The ticket's head field carries the
+       pass. The zero-token ticket of an empty pass and the drain-only ticket
+       come once a pass.
+   * - gather, rows
+     - The neighbor walk runs once a pass. The row and scale bases advance by
+       the head stride once every ``group_passes`` passes, so pass p reads
+       key/value head floor(p / ``group_passes``), and each pass reads its
+       key/value head's rows and INT8 scale vectors again. Tile numbers continue across passes.
+       The head field of a scale vector's tag holds the pass.
+   * - gather, queries
+     - Each pass loads ``pass_rows`` query rows by group. They are one block,
+       because queries are laid out by query head, and the next pass starts
+       ``pass_rows`` rows further on.
+   * - query buffer
+     - Its query count input is ``pass_rows``.
+   * - score array
+     - Groups of the pass's R rows are scored as before. A group can hold rows
+       of two query heads (Nq not a multiple of 8 and Hp above 1), which needs
+       nothing more because every row is computed on its own.
+   * - softmax
+     - No change. It keeps a running max and sum a row and follows the
+       tickets.
+   * - value accumulator
+     - Its group count comes from ``pass_rows``.
+   * - normalizer
+     - Its rows come from ``pass_rows``, and output row r of pass p goes to
+       element offset (p x R + r) x d from the output base. The R rows of a
+       pass are contiguous in the query head layout.
+   * - write master
+     - No change. It writes the beats at the addresses the normalizer gives.
+
+The score array counts masked rows and neighbors in group 0 of each pass, once
+a pass, and adds Hp for each, since a row or neighbor masked in a pass is
+masked for each of its query heads. At the end of the pass's last tile it
+writes the no-context bit of query heads p x Hp to p x Hp + Hp - 1. The
+gather still counts neighbor entries masked as a whole once for every query
+head (H times).
 
 Reads
 -----
@@ -320,10 +426,11 @@ and posts it to the completion queue.
      - signals
    * - gather
      - masked neighbor count from index, bias and list errors (each masked
-       entry counts once per head)
+       entry counts once per query head)
    * - score array
-     - masked row count, neighbors masked by INT8 scales (once per neighbor and
-       head), per-head no-context mask, and ``nonfinite_used``: a token that
+     - masked row count and neighbors masked by INT8 scales (each once for
+       every query head of the pass), no-context mask per query head, and
+       ``nonfinite_used``: a token that
        neither half masks has a non-finite key or value element (NaN policy 1)
    * - query buffer
      - a query beat with an error or poison (ends the job as
