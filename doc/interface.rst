@@ -770,8 +770,8 @@ for ABORTED, TIMEOUT and QUERY_READ_ERROR.
 - The masked row count is the number of (token row, query head) pairs of
   neighbors not masked as a whole for that query head, whose key row or value
   row was masked by an error, poison or a non-finite element. A row masked in
-  a pass counts once for each query head of that pass, and a row whose key and
-  value rows both failed counts once.
+  a pass counts once for each query head of that pass, even when both its key
+  row and its value row failed.
 
 Interrupt
 ---------
