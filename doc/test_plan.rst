@@ -82,7 +82,7 @@ Features and tests
    * - grouped-query attention: passes, copy rule, counts and no-context mask
        per query head, early ends in a later pass, reads of each key/value
        head
-     -
+     - gather, score_flags
      - top_gqa_shapes, top_gqa_copy, top_gqa_ends, top_gqa_reads,
        top_random, top_faults_slice
    * - neighbor list, index bound, bias and list errors
@@ -166,32 +166,38 @@ mask of the two records.
    * - test
      - checks
    * - top_gqa_shapes
-     - grouped jobs of several pass shapes, among them G 8 with Nq 9, G 4
-       with Nq 20 and G 5 with Nq 20, where floor(64 / Nq) does not divide G,
-       against the reference model and the copy job
+     - nine pass shapes, from one pass of 64 rows to one query head a pass,
+       among them G 8 with Nq 9, G 4 with Nq 20 and G 5 with Nq 20, where
+       floor(64 / Nq) does not divide G, against the reference model and the
+       copy job
    * - top_gqa_copy
-     - the copy rule under faults bound to addresses: poison, SLVERR, NaN
-       rows, bad INT8 scales, out-of-bound indices, and every row of one pass
-       masked
+     - the copy rule under faults bound to addresses: poison, SLVERR, DECERR
+       and non-finite rows (masked and passed on), zero, negative-zero, NaN,
+       poisoned and SLVERR INT8 scales, every row of a key/value head's passes
+       masked, out-of-bound indices, a non-finite bias, a poisoned list beat,
+       a query SLVERR and a write SLVERR
    * - top_gqa_malformed
-     - grouped malformed descriptors rejected with detail 15 (head count not
-       a multiple of G) and 16 (pooled mode with G above 1), with no read
-       issued beyond the descriptor
+     - malformed descriptors with details 15 and 16, both at once, and with
+       an earlier check failing as well, each between valid jobs and with no
+       read beyond the descriptor, and descriptors of every mode with a zero
+       group field
    * - top_gqa_ends
      - an abort and a timeout in a later pass, and a query read error in a
-       later pass's query load, each ending the job with its status while the
-       engine goes on to the next job
+       later pass's query load (H 16, G 16, Nq 8 and H 8, G 2, Nq 40), each
+       followed by a grouped and a plain job
    * - top_gqa_reduced
-     - the reduced build (``GXA_REDUCED``, 4 rows of state) running H 2, G 2,
-       Nq 4 with Hp 1, where Hp = G would need 8 rows
+     - the reduced build (``GXA_REDUCED``, 4 rows of state) with H 2, G 2 and
+       Nq 4, 3, 2 and 1, which run with Hp 1, 1, 2 and 2
    * - top_gqa_reads
-     - key and value beat counts of the memory model against G / Hp reads of
-       each key/value head
+     - the key, value and INT8 scale beats read from each key/value head
+       against G / Hp reads of it, every beat of the queries and the neighbor
+       list read exactly once, and no other beat of the table read
    * - top_gqa_util
      - multiply-accumulate utilization of H 16, G 8, Nq 8, d 128, BF16,
-       16 x 128 tokens at 200-cycle latency and 10% ready stalls, and its read
-       beats against those of the copy job. It runs in ``make test`` as
-       top_util does.
+       16 x 128 tokens at 200-cycle latency and 10% ready stalls, and its row
+       beats against those of the copy job. The requirements set no target for
+       this shape, so the figure is printed and not compared. It runs in
+       ``make test`` as top_util does.
    * - top_random, top_faults_slice, top_faults (``make faults``)
      - grouped jobs in the random job mix, with the faults of each run
    * - crosscheck
