@@ -206,7 +206,7 @@ to.
      - Hp is computed from the package parameter for rows of state, and the
        descriptor check of a reduced build uses the same parameter.
      - top_gqa_reduced (reduced build, H 2, G 2, Nq 4 runs with Hp 1),
-       desc_check
+       desc_check (pass shape against the rows of state, full build only)
    * - GQ-3
      - H 16, G 16, Nq 8 has Hp 8, so the key/value head is read twice, not
        once as the plan claimed.
