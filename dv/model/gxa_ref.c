@@ -19,9 +19,8 @@
 
 #define BEAT 64u
 #define MAX_ELEMENTS (FULL_HEADS * FULL_QUERIES * FULL_DIM)
-// Format word fields, output format [20] included. The package's
-// DescFormatUsedBits leaves bit 20 out, and the field list is followed here.
-#define FORMAT_USED_BITS 0x331701ffu
+// Format word fields, output format [20] and group size [15:12] included.
+#define FORMAT_USED_BITS 0x3317f1ffu
 #define FP32_QNAN 0x7fc00000u
 #define BF16_QNAN 0x7fc0u
 
@@ -282,7 +281,7 @@ typedef struct {
   uint32_t kscale_offset, vscale_offset, score_scale, table_bound, tag;
   uint32_t shape, format;
   int query_count, head_count, head_dim, nbr_count, chunk_len;
-  int kv_fmt, out_fmt, mode, bias_en, nan_propagate;
+  int kv_fmt, out_fmt, mode, bias_en, nan_propagate, group_size;
 } desc_t;
 
 typedef struct {
@@ -346,6 +345,7 @@ static void decode(uint64_t addr, desc_t *d) {
   d->mode = (d->format >> 24) & 3;
   d->bias_en = (d->format >> 28) & 1;
   d->nan_propagate = (d->format >> 29) & 1;
+  d->group_size = (int)((d->format >> 12) & 0xf) + 1;
 }
 
 static uint32_t row_bytes(const desc_t *d) {
@@ -396,6 +396,8 @@ static int check_desc(uint64_t addr, const desc_t *d) {
   uint64_t need = (uint64_t)d->head_count * rows * (uint64_t)d->head_dim *
                   (d->out_fmt == GXA_OUT_FP32 ? 4u : 2u);
   if (d->out_size < need) return GXA_DETAIL_OUT_SIZE;
+  if (d->head_count % d->group_size) return GXA_DETAIL_GROUP_SIZE;
+  if (!attention && d->group_size > 1) return GXA_DETAIL_GROUP_POOLED;
   return GXA_DETAIL_NONE;
 }
 
@@ -668,7 +670,7 @@ int gxa_ref_run(uint64_t desc_addr, int aborted) {
     }
   }
 
-  // heads
+  // query heads, each over the rows of its own key/value head
   double score_scale = input_fp32(d->score_scale);
   uint32_t rbytes = row_bytes(d);
   static double kscale[FULL_CHUNK_LEN];
@@ -685,7 +687,7 @@ int gxa_ref_run(uint64_t desc_addr, int aborted) {
     for (int n = 0; n < d->nbr_count; n++) {
       if (nbr_masked[n]) continue;
       uint64_t base = d->table_base + (uint64_t)nbr_index[n] * d->chunk_stride +
-                      (uint64_t)h * d->head_stride;
+                      (uint64_t)(h / d->group_size) * d->head_stride;
 
       // INT8 scale vectors
       int scale_bad = 0;

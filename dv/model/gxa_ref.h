@@ -53,7 +53,9 @@ enum {
   GXA_DETAIL_TABLE_ALIGN,
   GXA_DETAIL_SCALE_ALIGN,
   GXA_DETAIL_OUT_ALIGN,
-  GXA_DETAIL_OUT_SIZE
+  GXA_DETAIL_OUT_SIZE,
+  GXA_DETAIL_GROUP_SIZE,
+  GXA_DETAIL_GROUP_POOLED
 };
 
 /* fault kinds, the read ones equal to the read error detail codes */

@@ -62,6 +62,7 @@ package gxa_ref_pkg;
   function automatic logic [31:0] format_word(desc_t d);
     logic [31:0] w = '0;
     w[8:0] = d.chunk_len;
+    w[15:12] = d.group_size_m1;
     w[18:16] = d.kv_fmt;
     w[20] = d.out_fmt;
     w[25:24] = d.mode;
