@@ -409,11 +409,17 @@ function automatic real row_max_abs(gxa_job job, logic [7:0] bytes[$], real vsca
   return m;
 endfunction
 
+// The head is a key/value head of the table, the same as the query head when
+// the group size is 1.
 function automatic longint unsigned row_addr(gxa_job job, int unsigned chunk, int unsigned head,
                                              int unsigned row, bit value);
   return job.d.table_base + longint'(chunk) * job.d.chunk_stride +
       longint'(head) * job.d.head_stride + longint'(row) * job.d.row_stride +
       (value ? longint'(job.d.value_offset) : 0);
+endfunction
+
+function automatic string table_head_name(gxa_job job);
+  return job.group_size() > 1 ? "kv head" : "head";
 endfunction
 
 // Places queries, neighbor list, table and output of a job in the next
@@ -424,6 +430,7 @@ function automatic void layout_job(gxa_job job);
   int unsigned fp = job.footprint();
   logic [7:0] bytes[$];
   int unsigned heads = job.d.head_count;
+  int unsigned kv_heads = job.kv_heads();
   real max_abs = 0.0;
 
   if (region_owner[laid_out%Regions] != null && region_owner[laid_out%Regions].record_cycle == 0)
@@ -440,7 +447,7 @@ function automatic void layout_job(gxa_job job);
 
   // queries
   job.d.query_base = job.share_queries != 0 ? job.share_queries : p;
-  if (job.d.mode == ModeAttention && job.share_queries == 0) begin
+  if (job.d.mode == ModeAttention && job.share_queries == 0 && job.fill) begin
     for (int h = 0; h < heads; h++) begin
       for (int q = 0; q < job.d.query_count; q++) begin
         bytes.delete();
@@ -454,6 +461,8 @@ function automatic void layout_job(gxa_job job);
       end
     end
   end
+  if (job.d.mode == ModeAttention && job.share_queries == 0 && !job.fill)
+    p += 2 * longint'(heads) * job.d.query_count * job.d.head_dim;
   p = round_up(p + 64, 4096);
 
   // neighbor list, with garbage past the last entry
@@ -489,13 +498,13 @@ function automatic void layout_job(gxa_job job);
     job.d.table_base = p;
     job.d.row_stride = fp;
     job.d.head_stride = job.d.chunk_len * fp;
-    job.d.chunk_stride = heads * job.d.chunk_len * fp;
+    job.d.chunk_stride = kv_heads * job.d.chunk_len * fp;
     job.d.value_offset = 32'(round_up(longint'(job.table_chunks) * job.d.chunk_stride, 4096));
     job.d.kscale_offset = 2 * job.d.value_offset;
     job.d.vscale_offset = 3 * job.d.value_offset;
     job.d.table_bound = job.table_chunks;
-    for (int n = 0; n < job.table_chunks; n++) begin
-      for (int h = 0; h < heads; h++) begin
+    for (int n = 0; n < job.table_chunks && job.fill; n++) begin
+      for (int h = 0; h < kv_heads; h++) begin
         logic [7:0] scale_bytes[2][$];
         real vscale[$];
         if (job.d.kv_fmt == KvInt8) begin
@@ -530,19 +539,21 @@ function automatic void layout_job(gxa_job job);
   // non-finite rows
   for (int i = 0; i < job.nan_rows; i++) begin
     int unsigned n = job.nbr_index[$urandom_range(job.d.nbr_count-1)];
-    int unsigned h = $urandom_range(heads - 1);
+    int unsigned h = $urandom_range(kv_heads - 1);
     int unsigned r = $urandom_range(job.d.chunk_len - 1);
     int unsigned j = $urandom_range(job.d.head_dim - 1);
     bit value = $urandom_range(1);
     longint unsigned addr = row_addr(job, n, h, r, value);
     if (job.d.kv_fmt == KvInt8)
       job.notes.push_back(
-          $sformatf("zero %s scale: chunk %0d head %0d row %0d", value ? "value" : "key", n, h, r));
+          $sformatf("zero %s scale: chunk %0d %s %0d row %0d", value ? "value" : "key", n,
+                    table_head_name(job), h, r));
     else
       job.notes.push_back($sformatf(
-                          "non-finite %s element: chunk %0d head %0d row %0d dim %0d",
+                          "non-finite %s element: chunk %0d %s %0d row %0d dim %0d",
                           value ? "value" : "key",
                           n,
+                          table_head_name(job),
                           h,
                           r,
                           j
@@ -628,6 +639,22 @@ function automatic void corrupt_desc(gxa_job job);
     end
     DetailOutAlign: job.d.out_base += 64'(16 * $urandom_range(3, 1));
     DetailOutSize: job.d.out_size = job.out_bytes() - 64'(2 * $urandom_range(8, 1));
+    DetailGroupSize: begin
+      int unsigned sizes[$];
+      for (int g = 2; g <= MaxGroupSize; g++) if (job.d.head_count % g != 0) sizes.push_back(g);
+      job.d.group_size_m1 = 4'(sizes[$urandom_range(sizes.size() - 1)] - 1);
+    end
+    DetailGroupPooled: begin
+      int unsigned sizes[$];
+      if (job.group_size() > 1) sizes.push_back(job.group_size());
+      else for (int g = 2; g <= MaxGroupSize; g++) if (job.d.head_count % g == 0) sizes.push_back(g);
+      if (sizes.size() == 0) begin
+        fail($sformatf("%s: %0d heads have no group size above 1", job.name, job.d.head_count));
+      end else begin
+        job.d.group_size_m1 = 4'(sizes[$urandom_range(sizes.size() - 1)] - 1);
+        job.d.mode = mode_e'($urandom_range(3, 1));
+      end
+    end
     default: fail($sformatf("%s: no way to break check %0d", job.name, job.corrupt));
   endcase
   desc_words(job.d, job.desc_image);
@@ -808,16 +835,18 @@ function automatic string beat_place(gxa_job job, longint unsigned addr);
   if (section > 3) return $sformatf("address %h", addr);
   if (section >= 2)
     return $sformatf(
-        "%s chunk %0d head %0d beat %0d",
+        "%s chunk %0d %s %0d beat %0d",
         part[section],
         rest / job.d.chunk_stride,
+        table_head_name(job),
         (rest % job.d.chunk_stride) / job.d.head_stride,
         (rest % job.d.head_stride) / 64
     );
   return $sformatf(
-      "%s chunk %0d head %0d row %0d beat %0d",
+      "%s chunk %0d %s %0d row %0d beat %0d",
       part[section],
       rest / job.d.chunk_stride,
+      table_head_name(job),
       (rest % job.d.chunk_stride) / job.d.head_stride,
       (rest % job.d.head_stride) / job.d.row_stride,
       (rest % job.d.row_stride) / 64
@@ -847,6 +876,7 @@ function automatic void check_record(gxa_job job, record_t r);
   int unsigned errors_before = errors;
 
   job.record_cycle = r.cycle;
+  job.record = b;
   if (job.abort_when_full && !job.abort_sent)
     fail($sformatf("%s: the ports never had every ID in use", who));
   gxa_ref_fault_clear();
@@ -887,6 +917,11 @@ function automatic void check_record(gxa_job job, record_t r);
     checks++;
     if (failures != 0)
       fail($sformatf("%s: %0d output elements fail (%s)", who, failures, job.shape()));
+  end
+  if (job.keep_image) begin
+    job.output_image.delete();
+    for (int w = 0; w < job.out_bytes() / 4; w++)
+    job.output_image.push_back(get_word(job.d.out_base + 4 * longint'(w)));
   end
 
   // a rejected descriptor reads nothing of its own job
@@ -1155,10 +1190,15 @@ endtask
 // ---------------------------------------------------------------------------
 // JOB SHORTHAND
 // ---------------------------------------------------------------------------
+function automatic void set_group(gxa_job job, int unsigned group);
+  job.d.group_size_m1 = 4'(group - 1);
+endfunction
+
 function automatic gxa_job make_job(string name, int unsigned queries, int unsigned heads,
                                     int unsigned dim, int unsigned neighbors,
                                     int unsigned chunk_len, kv_fmt_e kv_fmt = KvBf16,
-                                    out_fmt_e out_fmt = OutFp32, mode_e mode = ModeAttention);
+                                    out_fmt_e out_fmt = OutFp32, mode_e mode = ModeAttention,
+                                    int unsigned group = 1);
   gxa_job job = new(name);
   job.d.query_count = 8'(queries);
   job.d.head_count = 8'(heads);
@@ -1168,6 +1208,7 @@ function automatic gxa_job make_job(string name, int unsigned queries, int unsig
   job.d.kv_fmt = kv_fmt;
   job.d.out_fmt = out_fmt;
   job.d.mode = mode;
+  set_group(job, group);
   return job;
 endfunction
 
@@ -1187,7 +1228,200 @@ function automatic gxa_job random_job(string name, int unsigned max_tokens = 102
   job.d.bias_en = $urandom_range(1);
   job.d.nan_propagate = $urandom_range(4) == 0;
   job.scale = uniform(0.05, 0.5);
+
+  // Grouped attention in about a quarter of attention jobs. The head count
+  // drawn above becomes the key/value head count, so every earlier draw stays.
+  if (job.d.mode == ModeAttention && $urandom_range(3) == 0 &&
+      MaxHeads / job.d.head_count >= 2) begin
+    int unsigned most = MaxHeads / job.d.head_count;
+    int unsigned group = $urandom_range(most < MaxGroupSize ? most : MaxGroupSize, 2);
+    job.d.head_count = 8'(group * job.d.head_count);
+    set_group(job, group);
+  end
   return job;
+endfunction
+
+// ---------------------------------------------------------------------------
+// COPY JOBS
+// ---------------------------------------------------------------------------
+// Addresses of the copy job that hold what addr holds for the grouped job.
+// A table address goes to every query head of its key/value head. The
+// descriptor slot is not mapped, because the copy's slot is known only when
+// it is posted.
+function automatic void copied_addresses(gxa_job grouped, gxa_job copy, longint unsigned addr,
+                                         output longint unsigned to[$]);
+  longint unsigned query_bytes =
+      2 * longint'(grouped.d.head_count) * grouped.d.query_count * grouped.d.head_dim;
+  longint unsigned list_bytes = 8 * round_up(grouped.d.nbr_count, 8);
+  longint unsigned table_bytes = 4 * longint'(grouped.d.value_offset);
+  to.delete();
+  if (grouped.d.mode == ModeAttention && addr >= grouped.d.query_base &&
+      addr < grouped.d.query_base + query_bytes) begin
+    to.push_back(copy.d.query_base + (addr - grouped.d.query_base));
+  end else if (addr >= grouped.d.nbr_base && addr < grouped.d.nbr_base + list_bytes) begin
+    to.push_back(copy.d.nbr_base + (addr - grouped.d.nbr_base));
+  end else if (addr >= grouped.d.table_base && addr < grouped.d.table_base + table_bytes) begin
+    longint unsigned offset = addr - grouped.d.table_base;
+    longint unsigned section = offset / grouped.d.value_offset;
+    longint unsigned rest = offset % grouped.d.value_offset;
+    longint unsigned chunk = rest / grouped.d.chunk_stride;
+    longint unsigned kv_head = (rest % grouped.d.chunk_stride) / grouped.d.head_stride;
+    longint unsigned head_offset = rest % grouped.d.head_stride;
+    for (int g = 0; g < grouped.group_size(); g++) begin
+      longint unsigned head = kv_head * grouped.group_size() + g;
+      if (head < grouped.d.head_count)
+        to.push_back(copy.d.table_base + section * copy.d.value_offset +
+                     chunk * copy.d.chunk_stride + head * copy.d.head_stride + head_offset);
+    end
+  end else if (addr + 64 >= grouped.d.out_base &&
+               addr < grouped.d.out_base + grouped.d.out_size + 64) begin
+    to.push_back(copy.d.out_base + addr - grouped.d.out_base);
+  end
+endfunction
+
+function automatic void copy_beats(longint unsigned from, longint unsigned to,
+                                   longint unsigned bytes);
+  for (longint unsigned b = 0; b < bytes; b += 64) put_beat(to + b, u_mem.read_beat(from + b));
+endfunction
+
+// The G = 1 job that must report exactly what the grouped job reports: every
+// query head gets its own copy of its key/value head's rows and scales, and
+// every fault of the grouped job's data is placed on the copied beats. The
+// grouped job is laid out first if it is not yet, and must own its table and
+// queries. Faults and memory changes made on the grouped job after this call
+// are not copied.
+function automatic gxa_job copy_job(gxa_job grouped, string name = "");
+  gxa_job copy = new(name != "" ? name : {grouped.name, " copy"});
+  int unsigned group = grouped.group_size();
+  int unsigned fp;
+  int unsigned scale_bytes;
+
+  if (!grouped.placed) layout_job(grouped);
+  if (grouped.share_table != 0 || grouped.share_queries != 0)
+    fail($sformatf("%s: a copy needs the grouped job's own table and queries", grouped.name));
+  copy.d = grouped.d;
+  copy.d.group_size_m1 = '0;
+  copy.d.tag = $urandom;
+  copy.table_chunks = grouped.table_chunks;
+  copy.nbr_index = grouped.nbr_index;
+  copy.nbr_bias = grouped.nbr_bias;
+  copy.scale = grouped.scale;
+  copy.out_offset = grouped.out_offset;
+  copy.fill = 1'b0;
+  copy.keep_image = 1'b1;
+  grouped.keep_image = 1'b1;
+  layout_job(copy);
+  if (table_max_abs.exists(grouped.d.table_base))
+    table_max_abs[copy.d.table_base] = table_max_abs[grouped.d.table_base];
+
+  // queries and list, beat for beat
+  if (grouped.d.mode == ModeAttention)
+    copy_beats(grouped.d.query_base, copy.d.query_base,
+               round_up(2 * longint'(grouped.d.head_count) * grouped.d.query_count *
+                        grouped.d.head_dim, 64));
+  copy_beats(grouped.d.nbr_base, copy.d.nbr_base, 8 * round_up(grouped.d.nbr_count, 8));
+
+  // rows and scale vectors of each query head's key/value head
+  fp = grouped.footprint();
+  scale_bytes = int'(round_up(4 * grouped.d.chunk_len, 64));
+  for (int n = 0; n < grouped.table_chunks; n++) begin
+    for (int h = 0; h < grouped.d.head_count; h++) begin
+      int unsigned kv_head = grouped.kv_head_of(h);
+      for (int r = 0; r < grouped.d.chunk_len; r++) begin
+        copy_beats(row_addr(grouped, n, kv_head, r, 0), row_addr(copy, n, h, r, 0), fp);
+        copy_beats(row_addr(grouped, n, kv_head, r, 1), row_addr(copy, n, h, r, 1), fp);
+      end
+      if (grouped.d.kv_fmt == KvInt8) begin
+        copy_beats(row_addr(grouped, n, kv_head, 0, 0) + grouped.d.kscale_offset,
+                   row_addr(copy, n, h, 0, 0) + copy.d.kscale_offset, scale_bytes);
+        copy_beats(row_addr(grouped, n, kv_head, 0, 0) + grouped.d.vscale_offset,
+                   row_addr(copy, n, h, 0, 0) + copy.d.vscale_offset, scale_bytes);
+      end
+    end
+  end
+
+  // faults, beat by beat
+  foreach (grouped.faults[f]) begin
+    for (longint unsigned b = 0; b < grouped.faults[f].size; b += 64) begin
+      longint unsigned to[$];
+      copied_addresses(grouped, copy, grouped.faults[f].base + b, to);
+      if (to.size() == 0)
+        copy.notes.push_back($sformatf(
+                             "%s on %s not copied",
+                             fault_name(grouped.faults[f].kind),
+                             beat_place(grouped, grouped.faults[f].base + b)
+                             ));
+      foreach (to[i]) add_fault(copy, to[i], 64, grouped.faults[f].kind);
+    end
+  end
+  foreach (grouped.notes[i]) copy.notes.push_back({"copied: ", grouped.notes[i]});
+  return copy;
+endfunction
+
+// The reference model on both jobs, from descriptor images at spare
+// addresses below the job ring, so the copy rule is checked on the model
+// and the copy builder before the engine runs either job.
+function automatic void check_copy_model(gxa_job grouped, gxa_job copy);
+  gxa_job pair[2] = '{grouped, copy};
+  int results[2][5];
+  logic [31:0] words[2][$];
+  string who = $sformatf("model copy rule, %s against %s", grouped.name, copy.name);
+  for (int i = 0; i < 2; i++) begin
+    longint unsigned addr = JobRingBase - 128 * longint'(2 - i);
+    ref_write_words(addr, pair[i].desc_image);
+    gxa_ref_fault_clear();
+    foreach (pair[i].faults[f])
+    gxa_ref_fault_add(pair[i].faults[f].base, pair[i].faults[f].size, pair[i].faults[f].kind);
+    results[i] = '{gxa_ref_run(addr, 0), gxa_ref_detail(), gxa_ref_masked_neighbors(),
+                   gxa_ref_masked_rows(), gxa_ref_no_context_mask()};
+    for (int w = 0; w < gxa_ref_out_bytes() / 4; w++) words[i].push_back(gxa_ref_out_word(w));
+  end
+  gxa_ref_fault_clear();
+  expect_eq($sformatf("%s: status", who), results[1][0], results[0][0]);
+  expect_eq($sformatf("%s: detail", who), results[1][1], results[0][1]);
+  expect_eq($sformatf("%s: masked neighbors", who), results[1][2], results[0][2]);
+  expect_eq($sformatf("%s: masked rows", who), results[1][3], results[0][3]);
+  expect_eq($sformatf("%s: no-context mask", who), results[1][4], results[0][4]);
+  expect_eq($sformatf("%s: output words", who), words[1].size(), words[0].size());
+  if (words[0] != words[1]) fail($sformatf("%s: output words differ", who));
+  $display("%s: status %0d, %0d and %0d masked neighbors and rows, no-context mask %h", who,
+           results[0][0], results[0][2], results[0][3], results[0][4]);
+endfunction
+
+// The copy rule: equal status and detail, and where the specification
+// defines them, equal counts, no-context mask and output words.
+function automatic void check_copy(gxa_job grouped, gxa_job copy);
+  string who = $sformatf("copy rule, %s against %s", grouped.name, copy.name);
+  logic [7:0] status = grouped.record[7:0];
+  int unsigned differ = 0;
+  if (grouped.record_cycle == 0 || copy.record_cycle == 0) begin
+    fail($sformatf("%s: a record is missing", who));
+    return;
+  end
+  expect_eq($sformatf("%s: status", who), copy.record[7:0], status);
+  expect_eq($sformatf("%s: detail", who), copy.record[15:8], grouped.record[15:8]);
+  if (!(status inside {StatusOk, StatusNoContext, StatusNonfiniteResult, StatusNonfiniteInput,
+                       StatusWriteError}) || copy.record[7:0] != status)
+    return;
+  expect_eq($sformatf("%s: no-context mask", who), copy.record[127:112], grouped.record[127:112]);
+  expect_eq($sformatf("%s: masked neighbors", who), copy.record[143:128],
+            grouped.record[143:128]);
+  expect_eq($sformatf("%s: masked rows", who), copy.record[191:160], grouped.record[191:160]);
+  checks++;
+  if (copy.output_image.size() != grouped.output_image.size() || grouped.output_image.size() == 0) begin
+    fail($sformatf("%s: output images of %0d and %0d words", who, grouped.output_image.size(),
+                   copy.output_image.size()));
+    return;
+  end
+  foreach (grouped.output_image[w]) begin
+    if (grouped.output_image[w] !== copy.output_image[w]) begin
+      differ++;
+      if (differ <= 8)
+        fail($sformatf("%s: output word %0d is %h, the copy's %h", who, w,
+                       grouped.output_image[w], copy.output_image[w]));
+    end
+  end
+  if (differ > 8) fail($sformatf("%s: %0d output words differ in all", who, differ));
 endfunction
 
 // ---------------------------------------------------------------------------

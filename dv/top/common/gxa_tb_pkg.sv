@@ -73,6 +73,7 @@ package gxa_tb_pkg;
     longint unsigned share_table;  // table base of another job, 0 for own
     longint unsigned share_queries;  // query base of another job, 0 for own
     int unsigned out_offset;  // beats between the region start and the output
+    bit fill;  // 0: lay out addresses only, the caller writes queries and table
 
     // placement
     bit placed;
@@ -95,6 +96,9 @@ package gxa_tb_pkg;
     bit abort_when_full;  // abort once both ports have every ID in use
     bit keep_output;  // keep the output words for a later comparison
     logic [31:0] output_words[$];
+    bit keep_image;  // keep the output words whatever the model decides
+    logic [31:0] output_image[$];
+    logic [511:0] record;
     string name;
 
     function new(string name = "job");
@@ -119,7 +123,22 @@ package gxa_tb_pkg;
       share_table = 0;
       share_queries = 0;
       out_offset = 0;
+      fill = 1'b1;
       abort_after = 0;
+    endfunction
+
+    function automatic int unsigned group_size();
+      return int'(d.group_size_m1) + 1;
+    endfunction
+
+    // Rounded up, so a job whose head count is not a multiple of its group
+    // size still gets a table for every query head.
+    function automatic int unsigned kv_heads();
+      return (int'(d.head_count) + group_size() - 1) / group_size();
+    endfunction
+
+    function automatic int unsigned kv_head_of(int unsigned head);
+      return head / group_size();
     endfunction
 
     function automatic int unsigned footprint();
@@ -141,10 +160,11 @@ package gxa_tb_pkg;
 
     function automatic string shape();
       return $sformatf(
-          "%s: q %0d h %0d d %0d n %0d c %0d kv %0d out %s mode %0d bias %0d nan %0d",
+          "%s: q %0d h %0d g %0d d %0d n %0d c %0d kv %0d out %s mode %0d bias %0d nan %0d",
           name,
           d.query_count,
           d.head_count,
+          group_size(),
           d.head_dim,
           d.nbr_count,
           d.chunk_len,

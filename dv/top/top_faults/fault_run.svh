@@ -48,7 +48,7 @@ function automatic void poison_beats(gxa_job job, longint unsigned base, int uns
 endfunction
 
 // Poisons beats of the queries, the list, the INT8 scale vectors and every
-// row the job reads.
+// row of every key/value head the job reads.
 function automatic void sprinkle_poison(gxa_job job);
   int unsigned beats_per_row = (job.footprint() + 63) / 64;
   int unsigned scale_beats = (4 * job.d.chunk_len + 63) / 64;
@@ -58,7 +58,7 @@ function automatic void sprinkle_poison(gxa_job job);
   poison_beats(job, job.d.nbr_base, (job.d.nbr_count + 7) / 8);
   for (int n = 0; n < job.d.nbr_count; n++) begin
     if (job.nbr_index[n] >= job.table_chunks) continue;
-    for (int h = 0; h < job.d.head_count; h++) begin
+    for (int h = 0; h < job.kv_heads(); h++) begin
       if (job.d.kv_fmt == KvInt8) begin
         if (job.d.mode == ModeAttention)
           poison_beats(job, row_addr(job, job.nbr_index[n], h, 0, 0) + job.d.kscale_offset,
@@ -93,9 +93,9 @@ function automatic gxa_job fault_job(int unsigned index, bit malformed);
       job.nbr_index.push_back($urandom_range(job.table_chunks - 1));
     end
   end
-  for (int r = 0; r < 2 * job.d.head_count * job.d.nbr_count * job.d.chunk_len; r++)
+  for (int r = 0; r < 2 * job.kv_heads() * job.d.nbr_count * job.d.chunk_len; r++)
   if (chance(NanRowPpm)) job.nan_rows++;
-  rows_drawn += 2 * job.d.head_count * job.d.nbr_count * job.d.chunk_len;
+  rows_drawn += 2 * job.kv_heads() * job.d.nbr_count * job.d.chunk_len;
   rows_nan += job.nan_rows;
   if (malformed) begin
     descriptors_malformed++;
