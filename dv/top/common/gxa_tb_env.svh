@@ -1377,12 +1377,12 @@ function automatic void check_copy_model(gxa_job grouped, gxa_job copy);
     for (int w = 0; w < gxa_ref_out_bytes() / 4; w++) words[i].push_back(gxa_ref_out_word(w));
   end
   gxa_ref_fault_clear();
-  expect_eq($sformatf("%s: status", who), results[1][0], results[0][0]);
-  expect_eq($sformatf("%s: detail", who), results[1][1], results[0][1]);
-  expect_eq($sformatf("%s: masked neighbors", who), results[1][2], results[0][2]);
-  expect_eq($sformatf("%s: masked rows", who), results[1][3], results[0][3]);
-  expect_eq($sformatf("%s: no-context mask", who), results[1][4], results[0][4]);
-  expect_eq($sformatf("%s: output words", who), words[1].size(), words[0].size());
+  expect_eq($sformatf("%s: status", who), results[0][0], results[1][0]);
+  expect_eq($sformatf("%s: detail", who), results[0][1], results[1][1]);
+  expect_eq($sformatf("%s: masked neighbors", who), results[0][2], results[1][2]);
+  expect_eq($sformatf("%s: masked rows", who), results[0][3], results[1][3]);
+  expect_eq($sformatf("%s: no-context mask", who), results[0][4], results[1][4]);
+  expect_eq($sformatf("%s: output words", who), words[0].size(), words[1].size());
   if (words[0] != words[1]) fail($sformatf("%s: output words differ", who));
   $display("%s: status %0d, %0d and %0d masked neighbors and rows, no-context mask %h", who,
            results[0][0], results[0][2], results[0][3], results[0][4]);
@@ -1398,15 +1398,15 @@ function automatic void check_copy(gxa_job grouped, gxa_job copy);
     fail($sformatf("%s: a record is missing", who));
     return;
   end
-  expect_eq($sformatf("%s: status", who), copy.record[7:0], status);
-  expect_eq($sformatf("%s: detail", who), copy.record[15:8], grouped.record[15:8]);
+  expect_eq($sformatf("%s: status", who), status, copy.record[7:0]);
+  expect_eq($sformatf("%s: detail", who), grouped.record[15:8], copy.record[15:8]);
   if (!(status inside {StatusOk, StatusNoContext, StatusNonfiniteResult, StatusNonfiniteInput,
                        StatusWriteError}) || copy.record[7:0] != status)
     return;
-  expect_eq($sformatf("%s: no-context mask", who), copy.record[127:112], grouped.record[127:112]);
-  expect_eq($sformatf("%s: masked neighbors", who), copy.record[143:128],
-            grouped.record[143:128]);
-  expect_eq($sformatf("%s: masked rows", who), copy.record[191:160], grouped.record[191:160]);
+  expect_eq($sformatf("%s: no-context mask", who), grouped.record[127:112], copy.record[127:112]);
+  expect_eq($sformatf("%s: masked neighbors", who), grouped.record[143:128],
+            copy.record[143:128]);
+  expect_eq($sformatf("%s: masked rows", who), grouped.record[191:160], copy.record[191:160]);
   checks++;
   if (copy.output_image.size() != grouped.output_image.size() || grouped.output_image.size() == 0) begin
     fail($sformatf("%s: output images of %0d and %0d words", who, grouped.output_image.size(),
