@@ -14,7 +14,7 @@ import numpy as np
 # SPECIFICATION CONSTANTS
 FULL = dict(queries=64, heads=16, neighbors=32, chunk=256, dim=128)
 REDUCED = dict(queries=4, heads=2, neighbors=4, chunk=16, dim=32)
-FORMAT_USED_BITS = 0x331701FF  # output format [20] counts as used
+FORMAT_USED_BITS = 0x3317F1FF  # output format [20] and group size [15:12] count as used
 BEAT = 64
 
 OK, NO_CONTEXT, NONFINITE_RESULT, NONFINITE_INPUT, WRITE_ERROR = 0, 1, 2, 3, 4
@@ -104,7 +104,8 @@ def decode_desc(raw):
     shape, fmt = d["shape"], d["format"]
     d.update(queries=shape & 0xFF, heads=(shape >> 8) & 0xFF, dim=(shape >> 16) & 0xFF,
              neighbors=shape >> 24, chunk=fmt & 0x1FF, kv=(fmt >> 16) & 7, out_fp32=(fmt >> 20) & 1,
-             mode=(fmt >> 24) & 3, bias_en=(fmt >> 28) & 1, propagate=(fmt >> 29) & 1)
+             mode=(fmt >> 24) & 3, bias_en=(fmt >> 28) & 1, propagate=(fmt >> 29) & 1,
+             group=((fmt >> 12) & 0xF) + 1)
     return d
 
 
@@ -134,6 +135,8 @@ def desc_detail(raw, d, limits):
         d["kv"] == 3 and (d["kscale_offset"] % 64 != 0 or d["vscale_offset"] % 64 != 0),
         d["out_base"] % 64 != 0,
         d["out_size"] < out_need,
+        d["heads"] % d["group"] != 0,
+        not attention and d["group"] > 1,
     ]
     return next((i + 1 for i, failed in enumerate(checks) if failed), 0)
 
@@ -227,12 +230,16 @@ def numpy_model(job):
     values = np.zeros((H, rows_out, D))
     nctx = 0
     score_scale = float(flush([f32(d["score_scale"])], FP32_MIN_EXP)[0])
-    for h in range(H):
+    # Rows are gathered once for each key/value head and shared by its G query
+    # heads, and every count of the key/value head is taken G times.
+    G = d["group"]
+    for j in range(H // G):
         keys, vals, kscales, biases = [], [], [], []
+        kv_nbr = kv_rows = 0
         for n in range(N):
             if whole[n]:
                 continue
-            base = d["table_base"] + int(index[n]) * d["chunk_stride"] + h * d["head_stride"]
+            base = d["table_base"] + int(index[n]) * d["chunk_stride"] + j * d["head_stride"]
             kscale = vscale = np.ones(C)
             scale_bad = False
             if d["kv"] == 3:
@@ -242,7 +249,7 @@ def numpy_model(job):
                 vscale, bad = vector(base + d["vscale_offset"], 1, C)
                 scale_bad |= bad
             if scale_bad:
-                nbr_count += 1
+                kv_nbr += 1
                 for rr in range(C):
                     addr = base + rr * d["row_stride"]
                     spots = ([addr] if attention else []) + [addr + d["value_offset"]]
@@ -262,51 +269,56 @@ def numpy_model(job):
                     v = row_values(addr + d["value_offset"])
                 nonfinite = not (np.isfinite(k).all() and np.isfinite(v).all())
                 if key_bad or value_bad or (nonfinite and not d["propagate"]):
-                    row_count += 1
+                    kv_rows += 1
                     continue
                 input_flag |= nonfinite
                 keys.append(k)
                 vals.append(v * vscale[rr])
                 kscales.append(kscale[rr])
                 biases.append(bias[n])
+        nbr_count += G * kv_nbr
+        row_count += G * kv_rows
 
-        if not vals:
-            nctx |= 1 << h
-            if attention and qflag[h].any():
-                values[h][qflag[h]] = np.nan
-            continue
-        K, V = np.array(keys), np.array(vals)
-        with np.errstate(all="ignore"):
-            if attention:
-                dot = query[h] @ K.T
-                combined = score_scale * np.array(kscales)
-                scaled = dot * combined
-                s = scaled + np.array(biases)
-                finite_ops = np.isfinite(K).all(axis=1)[None, :]
-                as32 = [np.isinf(x.astype(np.float32)) for x in
-                        (dot, np.broadcast_to(combined, dot.shape), scaled, s)]
-                overflow = (np.logical_or.reduce(as32) & finite_ops).any(axis=1)
-                top = np.max(s, axis=1, keepdims=True)
-                lse = top + np.log(np.sum(np.exp(s - top), axis=1, keepdims=True))
-                out = np.exp(s - lse) @ V
-            else:
-                overflow = np.zeros(1, bool)
-                if d["mode"] == 1:
-                    out = V.sum(axis=0, keepdims=True)
-                elif d["mode"] == 2:
-                    out = V.mean(axis=0, keepdims=True)
+        for h in range(j * G, j * G + G):
+            if not vals:
+                nctx |= 1 << h
+                if attention and qflag[h].any():
+                    values[h][qflag[h]] = np.nan
+                continue
+            K, V = np.array(keys), np.array(vals)
+            with np.errstate(all="ignore"):
+                if attention:
+                    dot = query[h] @ K.T
+                    combined = score_scale * np.array(kscales)
+                    scaled = dot * combined
+                    s = scaled + np.array(biases)
+                    finite_ops = np.isfinite(K).all(axis=1)[None, :]
+                    as32 = [np.isinf(x.astype(np.float32)) for x in
+                            (dot, np.broadcast_to(combined, dot.shape), scaled, s)]
+                    overflow = (np.logical_or.reduce(as32) & finite_ops).any(axis=1)
+                    # The sum of the weights is divided out last, because a
+                    # log-sum-exp offset is lost against scores near 1e38.
+                    top = np.max(s, axis=1, keepdims=True)
+                    weights = np.exp(s - top)
+                    out = (weights @ V) / np.sum(weights, axis=1, keepdims=True)
                 else:
-                    out = V.max(axis=0, keepdims=True)
-            if d["out_fp32"]:
-                rounded = out.astype(np.float32).astype(np.float64)
-            else:
-                rounded = out.astype(ml_dtypes.bfloat16).astype(np.float64)
-        big = np.isinf(rounded) & np.isfinite(out)
-        out[big] = rounded[big]
-        flagged = qflag[h] if attention else np.zeros(1, bool)
-        result_flag |= bool(((overflow | ~np.isfinite(out).all(axis=1)) & ~flagged).any())
-        out[overflow | flagged] = np.nan
-        values[h] = out
+                    overflow = np.zeros(1, bool)
+                    if d["mode"] == 1:
+                        out = V.sum(axis=0, keepdims=True)
+                    elif d["mode"] == 2:
+                        out = V.mean(axis=0, keepdims=True)
+                    else:
+                        out = V.max(axis=0, keepdims=True)
+                if d["out_fp32"]:
+                    rounded = out.astype(np.float32).astype(np.float64)
+                else:
+                    rounded = out.astype(ml_dtypes.bfloat16).astype(np.float64)
+            big = np.isinf(rounded) & np.isfinite(out)
+            out[big] = rounded[big]
+            flagged = qflag[h] if attention else np.zeros(1, bool)
+            result_flag |= bool(((overflow | ~np.isfinite(out).all(axis=1)) & ~flagged).any())
+            out[overflow | flagged] = np.nan
+            values[h] = out
 
     # write responses
     esize = 4 if d["out_fp32"] else 2
@@ -402,10 +414,10 @@ def shrink_bf16(data, exponent):
     return bf16_bytes(values * 2.0**(exponent - 2))
 
 
-def make_job(rng, number, sub, small):
+def make_job(rng, number, sub, small, grp):
     job = Job()
-    # Subnormal inputs and small values come from streams of their own, so
-    # every other draw of a job stays as it was.
+    # Subnormal inputs, small values and grouped heads come from streams of
+    # their own, so every other draw of a job stays as it was.
     subnormal = sub.random() < 0.25
     shrink = small.random() < 0.2
     smallest_exp = int(small.integers(-126, -99))
@@ -424,13 +436,20 @@ def make_job(rng, number, sub, small):
     propagate = int(rng.random() < 0.3)
     bound = int(rng.integers(2, 6))
 
+    # grouped attention: the drawn head count becomes the key/value head count
+    kv_heads, group = heads, 1
+    grouped = grp.random() < 0.25
+    if attention and grouped and limits["heads"] // kv_heads >= 2:
+        group = int(grp.integers(2, min(16, limits["heads"] // kv_heads) + 1))
+    heads = kv_heads * group
+
     row_bytes = dim * (2 if kv == 0 else 1)
     foot = 64 if row_bytes <= 64 else 128 if row_bytes <= 128 else 256
     row_stride = foot * int(rng.choice([1, 1, 2]))
     scale_bytes = -(-4 * chunk // 64) * 64
     head_block = chunk * row_stride + 2 * scale_bytes
     head_stride = -(-head_block // foot) * foot
-    chunk_stride = heads * head_stride
+    chunk_stride = kv_heads * head_stride
     table_base = 0x0100_0000
     value_offset = -(-(bound + 2) * chunk_stride // 4096) * 4096
     kscale_offset = chunk * row_stride
@@ -465,7 +484,7 @@ def make_job(rng, number, sub, small):
 
     # table rows of the chunks in use
     for c in sorted({int(i) for i in index if i < bound}):
-        for h in range(heads):
+        for h in range(kv_heads):
             base = table_base + c * chunk_stride + h * head_stride
             for rr in range(chunk):
                 addr = base + rr * row_stride
@@ -500,16 +519,21 @@ def make_job(rng, number, sub, small):
 
     # queries
     if attention:
-        qv = rng.normal(0.0, 1.0, (heads, queries, dim))
+        qv = rng.normal(0.0, 1.0, (kv_heads, queries, dim))
+        if group > 1:
+            qv = np.concatenate([qv, grp.normal(0.0, 1.0, (heads - kv_heads, queries, dim))])
         if rng.random() < 0.03:
-            qv[rng.integers(0, heads), rng.integers(0, queries), rng.integers(0, dim)] = np.inf
+            head = int(rng.integers(0, kv_heads)) + kv_heads * int(grp.integers(0, group))
+            qv[head, rng.integers(0, queries), rng.integers(0, dim)] = np.inf
         qbytes = bytearray(bf16_bytes(qv))
         if subnormal and sub.random() < 0.5:
             put_subnormals(sub, qbytes, 0, heads * queries * dim, sub.random() < 0.2)
         job.mem.write(query_base, qbytes)
         if rng.random() < 0.03:
-            job.fault(int(rng.choice([SLVERR, DECERR, POISON])),
-                      query_base + 64 * int(rng.integers(0, heads * queries * dim * 2 // 64)))
+            head_beats = queries * dim * 2 // 64
+            beat = int(rng.integers(0, kv_heads * head_beats))
+            beat += kv_heads * head_beats * int(grp.integers(0, group))
+            job.fault(int(rng.choice([SLVERR, DECERR, POISON])), query_base + 64 * beat)
 
     nbr = np.zeros((neighbors, 2), dtype="<u4")
     nbr[:, 0] = index
@@ -519,7 +543,8 @@ def make_job(rng, number, sub, small):
         job.fault(int(rng.choice([SLVERR, DECERR, POISON])), nbr_base)
 
     shape = queries | heads << 8 | dim << 16 | neighbors << 24
-    fmt = chunk | kv << 16 | out_fp32 << 20 | mode << 24 | bias_en << 28 | propagate << 29
+    fmt = (chunk | (group - 1) << 12 | kv << 16 | out_fp32 << 20 | mode << 24 | bias_en << 28 |
+           propagate << 29)
     fields = dict(query_base=query_base, nbr_base=nbr_base, table_base=table_base,
                   out_base=out_base, out_size=out_size, chunk_stride=chunk_stride,
                   head_stride=head_stride, row_stride=row_stride, value_offset=value_offset,
@@ -533,7 +558,7 @@ def make_job(rng, number, sub, small):
     if rng.random() < 0.12:
         which = int(rng.integers(1, 15))
         if which == 1:
-            fields["format"] |= 1 << int(rng.choice([9, 15, 21, 27, 30, 31]))
+            fields["format"] |= 1 << int(rng.choice([9, 11, 21, 27, 30, 31]))
         elif which == 2:
             fields["shape"] = (shape & ~0xFF) | int(rng.choice([0, limits["queries"] + 1]))
         elif which == 3:
@@ -562,6 +587,14 @@ def make_job(rng, number, sub, small):
             fields["out_base"] += 16
         else:
             fields["out_size"] = out_size - 1
+
+    # a group size drawn without regard to the head count, mostly check 15, or
+    # check 16 in a pooled mode
+    if grp.random() < (0.02 if attention else 0.1):
+        bad_group = int(grp.integers(2, 17))
+        if not attention and heads > 1 and grp.random() < 0.5:
+            bad_group = heads
+        fields["format"] = (fields["format"] & ~0xF000) | (bad_group - 1) << 12
 
     raw = bytearray(struct.pack(DESC_LAYOUT, *(fields[k] for k in DESC_FIELDS)))
     raw += bytes(128 - len(raw))
@@ -715,14 +748,16 @@ def main():
     rng = np.random.default_rng(args.seed)
     sub = np.random.default_rng([args.seed, 1])
     small = np.random.default_rng([args.seed, 2])
+    grp = np.random.default_rng([args.seed, 3])
     os.makedirs(args.cases, exist_ok=True)
     failures = conversion_check(args.cli, rng, small)
     for problem in failures[:10]:
         print(f"conversion: {problem}")
     statuses = {}
+    grouped = {"run": 0, 15: 0, 16: 0}
     failed_jobs = 0
     for number in range(args.jobs):
-        job = make_job(rng, number, sub, small)
+        job = make_job(rng, number, sub, small, grp)
         path = os.path.join(args.cases, f"job_{number:04d}.txt")
         job.write_case(path, number)
         py = numpy_model(job)
@@ -732,6 +767,11 @@ def main():
         except (RuntimeError, ValueError, KeyError, IndexError) as error:
             problems = [str(error)]
         statuses[py["status"]] = statuses.get(py["status"], 0) + 1
+        if py["status"] == DESC_INVALID and py["detail"] in (15, 16):
+            grouped[py["detail"]] += 1
+        elif (py["status"] != DESC_READ_ERROR and
+              decode_desc(job.mem.read(job.desc_addr, 128))["group"] > 1):
+            grouped["run"] += 1
         if problems:
             failed_jobs += 1
             print(f"{path}: " + "; ".join(problems[:4]))
@@ -739,9 +779,15 @@ def main():
     names = "OK NO_CONTEXT NONFINITE_RESULT NONFINITE_INPUT WRITE_ERROR QUERY_READ_ERROR " \
             "TIMEOUT ABORTED DESC_INVALID DESC_READ_ERROR".split()
     mix = ", ".join(f"{names[s]} {n}" for s, n in sorted(statuses.items()))
+    print(f"grouped: {grouped['run']} jobs with G above 1 run, {grouped[15]} with detail 15, "
+          f"{grouped[16]} with detail 16")
+    # The grouped jobs must be there, or the run says nothing about them.
+    missing = [key for key, count in grouped.items() if count == 0]
+    if missing:
+        print(f"crosscheck: no grouped job of kind {missing}")
     print(f"crosscheck: {args.jobs} jobs, {failed_jobs} disagree, "
           f"{len(failures)} conversion mismatches ({mix})")
-    return 1 if failed_jobs or failures else 0
+    return 1 if failed_jobs or failures or missing else 0
 
 
 if __name__ == "__main__":
