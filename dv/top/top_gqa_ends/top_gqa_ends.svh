@@ -5,22 +5,11 @@ localparam int unsigned PassWait = 20_000;  // cycles allowed for a pass to begi
 function automatic gxa_job grouped_job(string name, int unsigned queries, int unsigned heads,
                                        int unsigned group, int unsigned neighbors,
                                        int unsigned chunk_len);
-  gxa_job job = make_job(name, queries, heads, 32, neighbors, chunk_len);
-  job.d.group_size_m1 = 4'(group - 1);
+  gxa_job job = make_job(name, queries, heads, 32, neighbors, chunk_len, KvBf16, OutFp32,
+                         ModeAttention, group);
   job.table_chunks = neighbors + 1;
   for (int n = 0; n < neighbors; n++) job.nbr_index.push_back(neighbors - n);
   return job;
-endfunction
-
-// The format word is patched after layout, so the field reaches memory
-// whether or not the descriptor image builder knows it.
-function automatic void place(gxa_job job);
-  layout_job(job);
-  job.desc_image[DescOffFormat/4][DescFormatGroupLsb+:4] = job.d.group_size_m1;
-endfunction
-
-function automatic logic [511:0] record_of(gxa_job job);
-  return u_mem.read_beat(CplRingBase + 64 * longint'(job.seq % cpl_size()));
 endfunction
 
 // bursts of the job so far that cover the beat at addr
@@ -49,7 +38,7 @@ task automatic wait_for_pass(gxa_job job, int unsigned kv_head, int unsigned pas
 endtask
 
 task automatic post_alone(gxa_job job);
-  if (!job.placed) place(job);
+  if (!job.placed) layout_job(job);
   post_job(job);
   ring_doorbell();
 endtask
@@ -85,7 +74,7 @@ task automatic expect_drained(gxa_job job);
 endtask
 
 function automatic void expect_status(gxa_job job, status_e status, int unsigned detail);
-  logic [511:0] r = record_of(job);
+  logic [511:0] r = job.record;
   expect_eq({job.name, ": status"}, r[7:0], status);
   expect_eq({job.name, ": detail"}, r[15:8], detail);
 endfunction
@@ -95,7 +84,6 @@ task automatic run_next(string after);
   gxa_job grouped = grouped_job({"grouped after ", after}, 8, 4, 2, 2, 16);
   gxa_job plain = make_job({"plain after ", after}, 8, 2, 32, 2, 16);
   gxa_job jobs[$];
-  place(grouped);
   jobs = '{grouped, plain};
   run_jobs(jobs);
   expect_status(grouped, StatusOk, 0);
@@ -202,23 +190,23 @@ task automatic run_test();
   abort_in_pass(job, 2, 1);
 
   job = grouped_job("h 8 g 2 q 40, key row of kv head 3 unanswered", 40, 8, 2, 2, 16);
-  place(job);
+  layout_job(job);
   timeout_static(job, row_addr(job, job.nbr_index[1], 3, 9, 0));
 
   job = grouped_job("h 8 g 2 q 40, value row of kv head 2 unanswered", 40, 8, 2, 3, 12);
-  place(job);
+  layout_job(job);
   timeout_static(job, row_addr(job, job.nbr_index[2], 2, 11, 1));
 
   job = grouped_job("h 16 g 16 q 8, value row unanswered in pass 1", 8, 16, 16, 3, 32);
-  place(job);
+  layout_job(job);
   timeout_dynamic(job, 0, 1, row_addr(job, job.nbr_index[2], 0, 31, 1));
 
   job = grouped_job("h 16 g 16 q 8, SLVERR on a query of head 9", 8, 16, 16, 2, 16);
-  place(job);
+  layout_job(job);
   query_error(job, 9, 3, FaultSlverr);
 
   job = grouped_job("h 8 g 2 q 40, poison on a query of head 5", 40, 8, 2, 2, 16);
-  place(job);
+  layout_job(job);
   query_error(job, 5, 37, FaultPoison);
 
   final_checks();

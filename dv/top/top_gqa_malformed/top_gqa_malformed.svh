@@ -6,24 +6,10 @@ typedef struct {
   int unsigned detail;  // expected
 } malformed_t;
 
-// GROUPED JOBS
 function automatic gxa_job grouped_job(string name, int unsigned queries, int unsigned heads,
                                        int unsigned group, int unsigned neighbors,
                                        int unsigned chunk_len, mode_e mode = ModeAttention);
-  gxa_job job = make_job(name, queries, heads, 32, neighbors, chunk_len, KvBf16, OutFp32, mode);
-  job.d.group_size_m1 = 4'(group - 1);
-  return job;
-endfunction
-
-// The format word is patched after layout, so the field reaches memory
-// whether or not the descriptor image builder knows it.
-function automatic void place(gxa_job job);
-  layout_job(job);
-  job.desc_image[DescOffFormat/4][DescFormatGroupLsb+:4] = job.d.group_size_m1;
-endfunction
-
-function automatic logic [511:0] record_of(gxa_job job);
-  return u_mem.read_beat(CplRingBase + 64 * longint'(job.seq % cpl_size()));
+  return make_job(name, queries, heads, 32, neighbors, chunk_len, KvBf16, OutFp32, mode, group);
 endfunction
 
 // Checked whatever the status, before the region is laid out again.
@@ -43,7 +29,7 @@ function automatic void expect_no_job_reads(gxa_job job);
 endfunction
 
 function automatic void expect_rejected(gxa_job job, int unsigned detail);
-  logic [511:0] r = record_of(job);
+  logic [511:0] r = job.record;
   expect_eq({job.name, ": status"}, r[7:0], StatusDescInvalid);
   expect_eq({job.name, ": detail"}, r[15:8], detail);
   expect_eq({job.name, ": tag"}, r[95:64], job.d.tag);
@@ -54,7 +40,7 @@ function automatic void expect_rejected(gxa_job job, int unsigned detail);
 endfunction
 
 function automatic void expect_ok(gxa_job job);
-  logic [511:0] r = record_of(job);
+  logic [511:0] r = job.record;
   expect_eq({job.name, ": status"}, r[7:0], StatusOk);
 endfunction
 
@@ -123,7 +109,6 @@ task automatic run_test();
 
   // VALID BEFORE
   good = good_job(0);
-  place(good);
   jobs = '{good};
   run_jobs(jobs);
   expect_ok(good);
@@ -137,12 +122,25 @@ task automatic run_test();
                       2, 8, cases[i].mode);
     bad.corrupt = cases[i].corrupt;
     good = good_job(i + 1);
-    place(good);
-    place(bad);
     jobs = '{good, bad};
     run_jobs(jobs);
     expect_ok(good);
     expect_rejected(bad, cases[i].detail);
+  end
+
+  // DRAWN BY THE ENVIRONMENT
+  // The group size is drawn to break the check, the head count and mode
+  // are drawn here.
+  for (int i = 0; i < 4; i++) begin
+    bad = grouped_job($sformatf("drawn break %0d", i < 2 ? DetailGroupSize : DetailGroupPooled),
+                      5, (i % 2) ? 12 : 2 * $urandom_range(8, 1) + (i < 2), 1, 2, 8);
+    bad.corrupt = i < 2 ? DetailGroupSize : DetailGroupPooled;
+    good = good_job(i);
+    jobs = '{bad, good};
+    run_jobs(jobs);
+    $display("%s: %s", bad.name, bad.shape());
+    expect_rejected(bad, bad.corrupt);
+    expect_ok(good);
   end
 
   // GROUP FIELD ZERO
@@ -151,9 +149,11 @@ task automatic run_test();
   jobs.delete();
   for (int m = 0; m < 4; m++) begin
     good = grouped_job($sformatf("field zero mode %0d", m), 3, 2, 1, 2, 10, mode_e'(m));
-    place(good);
+    layout_job(good);
     expect_eq({good.name, ": format word reserved bits"},
               good.desc_image[DescOffFormat/4] & ~DescFormatUsedBits, 0);
+    for (int w = 'h54 / 4; w < 32; w++)
+    expect_eq($sformatf("%s: reserved word %0d", good.name, w), good.desc_image[w], 0);
     expect_eq({good.name, ": group field"},
               good.desc_image[DescOffFormat/4][DescFormatGroupLsb+:4], 0);
     jobs.push_back(good);
@@ -164,7 +164,6 @@ task automatic run_test();
   // VALID AFTER
   for (int i = 0; i < 6; i++) begin
     good = good_job(i);
-    place(good);
     jobs = '{good};
     run_jobs(jobs);
     expect_ok(good);
