@@ -49,14 +49,16 @@ function automatic void expect_writes_inside(gxa_job job);
   int unsigned outside = 0;
   foreach (u_mem.wr_log[i]) begin
     longint unsigned a = u_mem.wr_log[i].addr;
-    if (u_mem.wr_log[i].cycle < job.post_cycle || u_mem.wr_log[i].cycle > job.record_cycle) continue;
+    longint unsigned when = u_mem.wr_log[i].cycle;
+    if (when < job.post_cycle || when > job.record_cycle) continue;
     if (a >= CplRingBase && a < CplRingBase + 64 * cpl_size()) continue;
     if (a >= job.d.out_base && a + 64 <= job.d.out_base + job.d.out_size) continue;
     if (outside == 0) $display("%s: write at %h outside its output buffer", job.name, a);
     outside++;
   end
   checks++;
-  if (outside != 0) fail($sformatf("%s: %0d write beats outside the output buffer", job.name, outside));
+  if (outside != 0)
+    fail($sformatf("%s: %0d write beats outside the output buffer", job.name, outside));
 endfunction
 
 // Late answers of timed-out bursts are consumed as well.
@@ -65,7 +67,8 @@ task automatic expect_drained(gxa_job job);
   expect_eq($sformatf("%s: port 0 bursts outstanding after the end", job.name), outstanding[0], 0);
   expect_eq($sformatf("%s: port 1 bursts outstanding after the end", job.name), outstanding[1], 0);
   foreach (u_mem.rd_log[i])
-  if (u_mem.rd_log[i].issue_cycle >= job.post_cycle && u_mem.rd_log[i].beats_taken != u_mem.rd_log[i].beats)
+  if (u_mem.rd_log[i].issue_cycle >= job.post_cycle &&
+      u_mem.rd_log[i].beats_taken != u_mem.rd_log[i].beats)
     fail($sformatf("%s: burst at %h port %0d: %0d of %0d beats taken", job.name,
                    u_mem.rd_log[i].addr, u_mem.rd_log[i].port, u_mem.rd_log[i].beats_taken,
                    u_mem.rd_log[i].beats));
@@ -154,7 +157,8 @@ task automatic query_error(gxa_job job, int unsigned head, int unsigned query, i
   add_fault(job, addr & ~64'h3f, 64, kind);
   post_alone(job);
   collect_inflight();
-  expect_status(job, StatusQueryReadError, kind == FaultSlverr ? DetailReadSlverr : DetailReadPoison);
+  expect_status(job, StatusQueryReadError,
+                kind == FaultSlverr ? DetailReadSlverr : DetailReadPoison);
   expect_eq({job.name, ": faulted query beat read"}, reads_of(job, addr & ~64'h3f) != 0, 1);
   expect_drained(job);
   run_next("a query read error");

@@ -5,8 +5,9 @@ function automatic int unsigned first_key_row_reads(gxa_job job);
   longint unsigned row = row_addr(job, job.nbr_index[0], 0, 0, 0);
   int unsigned reads = 0;
   foreach (u_mem.rd_log[i])
-  if (u_mem.rd_log[i].issue_cycle >= job.post_cycle && u_mem.rd_log[i].issue_cycle <= job.record_cycle &&
-      row >= u_mem.rd_log[i].addr && row < u_mem.rd_log[i].addr + 64 * longint'(u_mem.rd_log[i].beats))
+  if (u_mem.rd_log[i].issue_cycle >= job.post_cycle &&
+      u_mem.rd_log[i].issue_cycle <= job.record_cycle && row >= u_mem.rd_log[i].addr &&
+      row < u_mem.rd_log[i].addr + 64 * longint'(u_mem.rd_log[i].beats))
     reads++;
   return reads;
 endfunction
@@ -50,6 +51,6 @@ task automatic run_test();
   run_jobs(jobs);
 
   final_checks();
-  report_accuracy(1'b0);
+  report_accuracy(1'b1);
   finish_test();
 endtask
