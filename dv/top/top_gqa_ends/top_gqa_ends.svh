@@ -113,8 +113,12 @@ endtask
 function automatic void expect_timeout_port(gxa_job job);
   int ports[$];
   foreach (u_mem.rd_log[i])
-  if (u_mem.rd_log[i].issue_cycle >= job.post_cycle && u_mem.rd_log[i].unanswered)
+  if (u_mem.rd_log[i].issue_cycle >= job.post_cycle && u_mem.rd_log[i].unanswered) begin
     ports.push_back(u_mem.rd_log[i].port);
+    $display("%s: unanswered burst at %h (%s), port %0d, issued at cycle %0d", job.name,
+             u_mem.rd_log[i].addr, beat_place(job, u_mem.rd_log[i].addr), u_mem.rd_log[i].port,
+             u_mem.rd_log[i].issue_cycle);
+  end
   if (ports.size() == 0) begin
     fail($sformatf("%s: no unanswered burst was issued", job.name));
     return;
@@ -151,6 +155,27 @@ task automatic timeout_dynamic(gxa_job job, int unsigned kv_head, int unsigned p
 endtask
 
 // QUERY READ ERROR IN A LATER PASS
+// When a pass's queries are read is the engine's choice, so the passes
+// begun at that read are printed and not checked.
+function automatic void show_query_read(gxa_job job, int unsigned head, longint unsigned beat);
+  longint unsigned row = row_addr(job, job.nbr_index[0], job.kv_head_of(head), 0, 0);
+  foreach (u_mem.rd_log[i]) begin
+    if (u_mem.rd_log[i].issue_cycle >= job.post_cycle && beat >= u_mem.rd_log[i].addr &&
+        beat < u_mem.rd_log[i].addr + 64 * longint'(u_mem.rd_log[i].beats)) begin
+      int unsigned begun = 0;
+      foreach (u_mem.rd_log[k])
+      if (u_mem.rd_log[k].issue_cycle >= job.post_cycle &&
+          u_mem.rd_log[k].issue_cycle <= u_mem.rd_log[i].issue_cycle &&
+          row >= u_mem.rd_log[k].addr &&
+          row < u_mem.rd_log[k].addr + 64 * longint'(u_mem.rd_log[k].beats))
+        begun++;
+      $display("%s: query beat of head %0d read at cycle %0d, %0d passes of kv head %0d begun",
+               job.name, head, u_mem.rd_log[i].issue_cycle, begun, job.kv_head_of(head));
+      return;
+    end
+  end
+endfunction
+
 task automatic query_error(gxa_job job, int unsigned head, int unsigned query, int kind);
   longint unsigned addr = job.d.query_base +
       (longint'(head) * job.d.query_count + query) * 2 * job.d.head_dim;
@@ -160,6 +185,7 @@ task automatic query_error(gxa_job job, int unsigned head, int unsigned query, i
   expect_status(job, StatusQueryReadError,
                 kind == FaultSlverr ? DetailReadSlverr : DetailReadPoison);
   expect_eq({job.name, ": faulted query beat read"}, reads_of(job, addr & ~64'h3f) != 0, 1);
+  show_query_read(job, head, addr & ~64'h3f);
   expect_drained(job);
   run_next("a query read error");
 endtask
@@ -185,6 +211,7 @@ task automatic run_test();
 
   run_next("nothing");
 
+  // ABORT
   // H 16 G 16 Nq 8: two passes of key/value head 0
   job = grouped_job("h 16 g 16 q 8, abort in pass 1", 8, 16, 16, 2, 16);
   abort_in_pass(job, 0, 1);
@@ -193,6 +220,8 @@ task automatic run_test();
   job = grouped_job("h 8 g 2 q 40, abort in pass 5", 40, 8, 2, 2, 16);
   abort_in_pass(job, 2, 1);
 
+  // TIMEOUT
+  // Key/value heads 3 and 2 are first read by passes 6 and 4.
   job = grouped_job("h 8 g 2 q 40, key row of kv head 3 unanswered", 40, 8, 2, 2, 16);
   layout_job(job);
   timeout_static(job, row_addr(job, job.nbr_index[1], 3, 9, 0));
@@ -205,6 +234,8 @@ task automatic run_test();
   layout_job(job);
   timeout_dynamic(job, 0, 1, row_addr(job, job.nbr_index[2], 0, 31, 1));
 
+  // QUERY READ ERROR
+  // Query heads 9 and 5 belong to passes 1 and 5.
   job = grouped_job("h 16 g 16 q 8, SLVERR on a query of head 9", 8, 16, 16, 2, 16);
   layout_job(job);
   query_error(job, 9, 3, FaultSlverr);
