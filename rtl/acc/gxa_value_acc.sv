@@ -92,6 +92,7 @@ module gxa_value_acc
   // STATE
   // ---------------------------------------------------------------------------
   logic phase_open;  // first beat taken, last not yet
+  logic parity_slip;  // cycles since the first beat and beats taken differ in parity
   logic [GroupW-1:0] open_group;
   logic end_in_flight;  // last beat taken, partials not captured yet
   end_info_t end_info;
@@ -148,8 +149,11 @@ module gxa_value_acc
   assign first_ok = hold_match && !hold_busy &&
       (prob_stream.ticket.tokens == '0 || tile.landed[prob_stream.ticket.tile_buf]);
   assign last_ok = !end_in_flight && (!drain_active || drain_done_in_time);
-  assign prob_stream.ready = rst_n &&
-      (!beat_compute || ((!beat_first || first_ok) && (!beat_last || last_ok)));
+  // A lane's partial sum is picked by cycle parity, so a beat that slips by an
+  // odd number of cycles in mid-phase waits one more. Its token then lands in
+  // the same partial whatever the stalls were, and the sum keeps its bits.
+  assign prob_stream.ready = rst_n && (!beat_compute ||
+      ((!beat_first || first_ok) && (!beat_last || last_ok) && !parity_slip));
   assign take = prob_stream.valid && prob_stream.ready && !flush;
 
   assign tile.rd_en = take && beat_compute && prob_stream.token_valid;
@@ -400,6 +404,11 @@ module gxa_value_acc
       if (take && beat_last) end_in_flight <= 1'b1;
       else if (capture_late) end_in_flight <= 1'b0;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || job_start || !phase_open || (take && beat_last)) parity_slip <= 1'b0;
+    else if (!(take && beat_compute)) parity_slip <= !parity_slip;
   end
 
   always_ff @(posedge clk) begin
