@@ -51,6 +51,8 @@ module tb_value_acc;
   int drain_beats = 0;
   int reads_unlanded = 0;
   bit steady = 0;  // no stream gaps, no drain stalls, tiles land at once
+  bit keep_data = 0;  // the next job reuses the tiles and probabilities as they are
+  fp32_t drained[int][int];  // [query][dimension] bits of the last job's head 0
   int stream_cycles;
   int token_beats;
   int phases[3];  // first tile, middle tiles, last tile
@@ -87,6 +89,7 @@ module tb_value_acc;
     job_queries = queries;
     job_dim = dim;
     job_mode = mode;
+    if (keep_data) return;
     tiles.delete();
     probs.delete();
     shifts.delete();
@@ -368,6 +371,7 @@ module tb_value_acc;
         bit any_row;
         d = expect_segment * SegmentElems + k;
         got = fp32_bits_to_real(drain.acc[k]);
+        if (expect_head == 0) drained[query][d] = drain.acc[k];
         if (job_tiles == 0 || d >= job_dim) begin
           if (job_mode == ModePoolMax && job_tiles != 0 ? drain.acc[k] != Fp32NegInf :
               drain.acc[k][30:0] != 0) begin
@@ -438,6 +442,7 @@ module tb_value_acc;
     job_desc.mode = mode;
     job_desc = with_pass_shape(job_desc);
     job_slot = job_slot + 1'b1;
+    drained.delete();
     expect_head = 0;
     expect_group = 0;
     expect_lane = 0;
@@ -472,6 +477,53 @@ module tb_value_acc;
         errors++;
         $error("%s: not idle after the last drain", name);
       end
+    end
+    $display("%s: %s", name, errors == start_errors ? "ok" : "FAILED");
+  endtask
+
+  // A query row must drain the same bits at group 1 of a two-group head as at
+  // group 0 of a one-group head. The last beat of group 1 waits for the drain
+  // of group 0, which the one-group head never does.
+  task automatic run_moved(string name, int tiles_count, int last_tokens, int dim);
+    int start_errors;
+    fp32_t moved[int][int];
+    start_errors = errors;
+    steady = 1;
+    run({name, ", at group 1"}, 1, tiles_count, last_tokens, 2 * QueryLanes, dim, ModeAttention,
+        -1);
+    for (int q = 0; q < QueryLanes; q++) begin
+      for (int d = 0; d < dim; d++) moved[q][d] = drained[QueryLanes+q][d];
+      for (int t = 0; t < tiles_count; t++) begin
+        shifts[0][t][q] = shifts[0][t][QueryLanes+q];
+        for (int token = 0; token < TileTokens; token++)
+          probs[0][t][q][token] = probs[0][t][QueryLanes+q][token];
+      end
+      sums[0][q] = sums[0][QueryLanes+q];
+      flags_input[0][q] = flags_input[0][QueryLanes+q];
+      flags_result[0][q] = flags_result[0][QueryLanes+q];
+    end
+
+    keep_data = 1;
+    run({name, ", at group 0"}, 1, tiles_count, last_tokens, QueryLanes, dim, ModeAttention, -1);
+    keep_data = 0;
+    steady = 0;
+
+    begin
+      int differ;
+      differ = 0;
+      for (int q = 0; q < QueryLanes; q++) begin
+        for (int d = 0; d < dim; d++) begin
+          if (drained[q][d] !== moved[q][d]) begin
+            differ++;
+            if (differ <= 4)
+              $error("%s: query %0d dim %0d is %h at group 0 and %h at group 1", name, q, d,
+                     drained[q][d], moved[q][d]);
+          end
+        end
+      end
+      errors += differ;
+      $display("%s: %0d of %0d words differ between the two positions", name, differ,
+               QueryLanes * dim);
     end
     $display("%s: %s", name, errors == start_errors ? "ok" : "FAILED");
   endtask
@@ -597,6 +649,13 @@ module tb_value_acc;
       $error("middle tiles stall more than two cycles a phase");
     end
     steady = 0;
+
+    // the same row at another group, with and without stalls before its last beat
+    run_moved("moved row, 3 tokens", 1, 3, 128);
+    run_moved("moved row, 17 tokens", 1, 17, 128);
+    run_moved("moved row, 40 tokens", 1, 40, 64);
+    run_moved("moved row, 64 tokens", 1, TileTokens, 128);
+    run_moved("moved row, two tiles", 2, 33, 128);
 `else
     // two query lanes, 32 dimensions and 8-token tiles; head_dim is always 32
     run("two groups, three tiles", 1, 3, TileTokens, 4, 32, ModeAttention, -1);
@@ -625,6 +684,9 @@ module tb_value_acc;
     run("first cycle after reset", 1, 3, TileTokens, 4, 32, ModeAttention, -1);
     run_ended("reset in the drain to the normalizer", 1, DrainToNormalizer, 1, 4, 4, 32);
     run("first cycle after reset, pooled max", 1, 2, 3, 2, 32, ModePoolMax, -1);
+    run_moved("moved row, 3 tokens", 1, 3, 32);
+    run_moved("moved row, full tile", 1, TileTokens, 32);
+    run_moved("moved row, two tiles", 2, 5, 32);
 `endif
 
     $display("value_acc: %0d drain beats", drain_beats);
