@@ -6,6 +6,8 @@ module gxa_value_acc_chk (
     input logic flush,
     input logic idle,
     input logic take_first,
+    input logic take_compute,  // a beat of the running job enters stage B
+    input logic phase_open,
     input logic hold_ready,
     input logic reload_done,  // last row read this cycle
     input logic capture_late,
@@ -25,6 +27,27 @@ module gxa_value_acc_chk (
   a_first_needs_hold :
   assert property (@(posedge clk) disable iff (!rst_n) take_first |-> hold_ready || reload_done)
   else $error("phase started without its hold register loaded");
+
+  // The lanes split a phase's products into two partial sums by cycle parity.
+  // Every beat must enter at a cycle offset from its phase's first beat with
+  // the parity of its own index, or its token changes partial with the stalls.
+  logic cycle_odd;
+  logic beat_odd;
+
+  always_ff @(posedge clk) begin
+    if (take_first) begin
+      cycle_odd <= 1'b1;
+      beat_odd  <= 1'b1;
+    end else begin
+      cycle_odd <= !cycle_odd;
+      if (take_compute) beat_odd <= !beat_odd;
+    end
+  end
+
+  a_beat_parity :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || job_start)
+      take_compute && phase_open |-> cycle_odd == beat_odd)
+  else $error("mid-phase beat taken at a cycle of the wrong parity");
 
   a_capture_free :
   assert property (@(posedge clk) disable iff (!rst_n || flush) capture_late |-> !drain_active)
@@ -75,6 +98,8 @@ bind gxa_value_acc gxa_value_acc_chk u_value_acc_chk (
     .flush            (flush),
     .idle             (idle),
     .take_first       (take && beat_first),
+    .take_compute     (take && beat_compute),
+    .phase_open       (phase_open),
     .hold_ready       (hold_ready),
     .reload_done      (reload_done),
     .capture_late     (capture_late),
