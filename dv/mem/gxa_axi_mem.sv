@@ -109,6 +109,7 @@ module gxa_axi_mem
   int drawn[longint unsigned];  // rate-drawn fault kind by beat number, 0 for none
 
   rd_log_t rd_log[$];
+  int unsigned beat_reads[Ports][longint unsigned];  // beats taken, by port and beat number
   wr_log_t wr_log[$];
   fault_log_t fault_log[$];
   int unsigned violations;
@@ -249,11 +250,38 @@ module gxa_axi_mem
 
   function automatic void clear_logs();
     rd_log.delete();
+    clear_read_counts();
     wr_log.delete();
     fault_log.delete();
     violations = 0;
     stray_sent[0] = 0;
     stray_sent[1] = 0;
+  endfunction
+
+  // READ COUNTS
+  // Every R beat the master takes counts once on its address, stray beats
+  // excepted. A port below 0 sums both ports.
+  function automatic void clear_read_counts();
+    beat_reads[0].delete();
+    beat_reads[1].delete();
+  endfunction
+
+  function automatic int unsigned reads_of_beat(longint unsigned addr, int port = -1);
+    longint unsigned key = addr >> 6;
+    int unsigned count = 0;
+    for (int p = 0; p < Ports; p++)
+    if ((port < 0 || port == p) && beat_reads[p].exists(key)) count += beat_reads[p][key];
+    return count;
+  endfunction
+
+  // Beats taken from the beats that overlap base to base + size - 1.
+  function automatic longint unsigned beats_read(longint unsigned base, longint unsigned size,
+                                                 int port = -1);
+    longint unsigned total = 0;
+    if (size == 0) return 0;
+    for (longint unsigned beat = base >> 6; beat <= (base + size - 1) >> 6; beat++)
+    total += reads_of_beat(beat << 6, port);
+    return total;
   endfunction
 
   // Bursts accepted but not fully taken, never-answered ones left out.
@@ -459,6 +487,7 @@ module gxa_axi_mem
     for (int i = 0; i < pending[p].size(); i++) begin
       if (pending[p][i].serial != presented[p]) continue;
       rd_log[pending[p][i].log_index].beats_taken++;
+      beat_reads[p][(pending[p][i].addr >> 6) + longint'(pending[p][i].beat)]++;
       if (pending[p][i].beat == pending[p][i].len) begin
         rd_log[pending[p][i].log_index].done = 1'b1;
         rd_log[pending[p][i].log_index].done_cycle = cycle;

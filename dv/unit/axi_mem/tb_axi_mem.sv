@@ -140,6 +140,7 @@ module tb_axi_mem;
   int unsigned poison_seen;
   int unsigned last_beat_faults;
   logic [2:0] seen_fault[longint unsigned];  // resp and poison by beat address
+  int unsigned taken_at[Ports][longint unsigned];  // beats taken by port and address
 
   function automatic bit in_range(longint unsigned addr, int kind);
     foreach (expected_faults[i])
@@ -229,6 +230,7 @@ module tb_axi_mem;
       end
     end
     addr = outstanding[p][hit].addr + 64 * longint'(outstanding[p][hit].beat);
+    taken_at[p][addr]++;
     if (outstanding[p][hit].addr[5:0] == 0 && r_data[p] != pattern(addr))
       fail($sformatf("port %0d: data at %h", p, addr));
     if (r_last[p] != (outstanding[p][hit].beat == outstanding[p][hit].len))
@@ -285,6 +287,8 @@ module tb_axi_mem;
     poison_seen = 0;
     last_beat_faults = 0;
     seen_fault.delete();
+    taken_at[0].delete();
+    taken_at[1].delete();
   endfunction
 
   // Random bursts on both ports, IDs drawn from a small pool so that same-ID
@@ -464,6 +468,26 @@ module tb_axi_mem;
            u_mem.rd_log[i].beats
            ));
     $display("stray: %0d beats on port 0, %0d on port 1", stray_seen[0], stray_seen[1]);
+
+    // read counts by address, strays left out
+    begin
+      longint unsigned taken = 0;
+      for (int p = 0; p < Ports; p++) begin
+        for (longint unsigned a = ReadBase; a < ReadBase + 16 * 4096; a += 64) begin
+          int unsigned want = taken_at[p].exists(a) ? taken_at[p][a] : 0;
+          taken += want;
+          if (u_mem.reads_of_beat(a, p) != want)
+            fail($sformatf("port %0d: %0d reads counted at %h, %0d taken", p,
+                           u_mem.reads_of_beat(a, p), a, want));
+        end
+      end
+      if (u_mem.beats_read(ReadBase, 16 * 4096) != taken)
+        fail($sformatf("%0d beats counted in the read area, %0d taken",
+                       u_mem.beats_read(ReadBase, 16 * 4096), taken));
+      if (taken != beats_seen[0] + beats_seen[1] - stray_seen[0] - stray_seen[1])
+        fail("beats taken in the read area differ from the beats answered");
+      $display("read counts: %0d beats", taken);
+    end
 
     // unanswered, then answered late
     clear_counts();
