@@ -46,7 +46,7 @@ endfunction
 function automatic void check_reads(gxa_job job, int unsigned group);
   int unsigned pass_heads = heads_per_pass(group, job.d.query_count);
   int unsigned reads = group / pass_heads;
-  int unsigned kv_heads = job.d.head_count / group;
+  int unsigned kv_heads = job.kv_heads();
   int unsigned row_beats = job.footprint() / 64;
   int unsigned scale_beats = (4 * job.d.chunk_len + 63) / 64;
   longint unsigned head_bytes = longint'(job.d.chunk_len) * job.d.row_stride;
@@ -116,8 +116,8 @@ task automatic run_test();
     automatic read_case_t c = cases[i];
     automatic gxa_job job = make_job(
         $sformatf("h%0d g%0d q%0d", c.heads, c.group, c.queries),
-        c.queries, c.heads, c.dim, Neighbors, ChunkLen, c.kv_fmt);
-    job.d.group_size_m1 = 4'(c.group - 1);
+        c.queries, c.heads, c.dim, Neighbors, ChunkLen, c.kv_fmt, OutFp32, ModeAttention,
+        c.group);
     job.table_chunks = Neighbors + 1;
     job.nbr_index = '{2, 0, 3};
     jobs.push_back(job);
