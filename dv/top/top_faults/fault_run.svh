@@ -15,6 +15,7 @@ int unsigned rows_nan = 0;
 int unsigned descriptors_malformed = 0;
 int unsigned beats_erred = 0;
 int unsigned beats_unanswered = 0;
+int unsigned grouped_jobs = 0;  // G above 1, malformed ones included
 
 // Optional faults beside the required ones, 0 in the required run: SLVERR and
 // DECERR beats, each at error_ppm, and beats never answered in time, which end
@@ -103,6 +104,7 @@ function automatic gxa_job fault_job(int unsigned index, bit malformed);
     if (job.corrupt == DetailScaleAlign) job.d.kv_fmt = KvInt8;
   end
   layout_job(job);
+  if (job.group_size() > 1) grouped_jobs++;
   if (job.corrupt == 0) sprinkle_poison(job);
   poison_descriptor(job, index);
   return job;
@@ -192,7 +194,7 @@ task automatic fault_run(string name, int unsigned default_jobs);
     if (i % 200 == 199) $display("cycle %0d: %0d jobs checked, %0d errors", cycle, i + 1, errors);
   end
 
-  $display("%0d jobs in %0d cycles", jobs_total, cycle);
+  $display("%0d jobs in %0d cycles, %0d of them grouped", jobs_total, cycle, grouped_jobs);
   final_checks();
   report_statuses();
   $display("planted: %0d of %0d indices out of bound, %0d of %0d beats poisoned", indices_out,
