@@ -60,6 +60,7 @@ task automatic run_test();
     jobs.push_back(job);
     macs += job.macs(16 * 128);
   end
+  copy = copy_job(jobs[0], "copy job");
   u_mem.clear_read_counts();
   first_doorbell = 0;
   run_jobs(jobs);
@@ -67,10 +68,9 @@ task automatic run_test();
   utilization = 100.0 * real'(macs) / (2048.0 * real'(cycles));
   row_beats(jobs[0], jobs[0].kv_heads(), keys[0], values[0]);
 
-  // copy job of the first, alone
+  // copy job of the first, run alone after them
   // It reads eight times the rows of a grouped job before its one record.
   watchdog_limit = 400_000;
-  copy = copy_job(jobs[0], "copy job");
   wait_quiet();
   u_mem.clear_read_counts();
   first_doorbell = 0;
