@@ -66,11 +66,18 @@ function automatic void check_reads(gxa_job job, int unsigned group);
     longint unsigned one_scale_read = longint'(job.d.nbr_count) * scale_beats;
     foreach (job.nbr_index[n]) begin
       longint unsigned base = row_addr(job, job.nbr_index[n], j, 0, 0);
+      string where = $sformatf("%s: chunk %0d kv head %0d", job.name, job.nbr_index[n], j);
       seen[0] += u_mem.beats_read(base, head_bytes);
       seen[1] += u_mem.beats_read(base + job.d.value_offset, head_bytes);
+      expect_each_beat({where, " key rows"}, base, head_bytes, reads);
+      expect_each_beat({where, " value rows"}, base + job.d.value_offset, head_bytes, reads);
       if (int8) begin
         seen[2] += u_mem.beats_read(base + job.d.kscale_offset, 4 * longint'(job.d.chunk_len));
         seen[3] += u_mem.beats_read(base + job.d.vscale_offset, 4 * longint'(job.d.chunk_len));
+        expect_each_beat({where, " key scales"}, base + job.d.kscale_offset,
+                         4 * longint'(job.d.chunk_len), reads);
+        expect_each_beat({where, " value scales"}, base + job.d.vscale_offset,
+                         4 * longint'(job.d.chunk_len), reads);
       end
     end
     $display("%s: kv head %0d read %0d times (Hp %0d), key beats %0d of %0d, value beats %0d of %0d%s",
