@@ -6,8 +6,8 @@ typedef struct {
   kv_fmt_e     kv_fmt;
 } read_case_t;
 
-// Row bytes equal the row footprint in every case, so a head's rows are one
-// block of beats with no padding between them.
+// No row in these cases is shorter than its footprint by a beat or more, so a
+// head's rows are one block of beats with none left unread.
 read_case_t cases[] = '{
     '{16, 8, 8, 32, KvBf16},
     '{16, 16, 8, 32, KvBf16},
