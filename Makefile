@@ -43,7 +43,9 @@ TOP_TESTS := top_single top_shapes top_back_to_back top_malformed top_masking to
   top_pooled_masked top_abort_states top_cpl_full top_irq top_case_query_drain \
   top_case_query_prefetch top_case_abort_running top_case_timeout_head \
   top_limit_heads top_limit_tokens top_read_rate top_value_faults top_subnormal \
-  top_subnormal_fp8 top_faults_slice top_limit_small_values top_limit_counts
+  top_subnormal_fp8 top_faults_slice top_limit_small_values top_limit_counts \
+  top_gqa_shapes top_gqa_copy top_gqa_malformed top_gqa_ends top_gqa_reduced top_gqa_reads \
+  top_gqa_util
 # failing tests kept in the suite, each listed in the README's known issues
 KNOWN_FAIL :=
 
@@ -53,8 +55,10 @@ $(BUILD)/test/score_array.status: SIM_FLAGS += $(SIM_RANDOM_STATE) gxa_score_arr
 COVERAGE_RANDOM_STATE := top_random score_array top_faults_slice
 # The longest top-level runs measure figures and add under 0.3% to coverage,
 # so they run in the simulator only, to keep CI on two cores under two hours.
+# top_gqa_reduced runs the reduced build, which the shared full-size coverage
+# build cannot hold.
 COVERAGE_SKIP := top_limit_counts top_faults_slice top_limit_tokens top_limit_heads top_util \
-  top_random
+  top_random top_gqa_util top_gqa_reduced
 # every test in one thread, since make runs them side by side
 SIM_FLAGS += $(SIM_ONE_THREAD)
 # the fault runs start from a random state as well

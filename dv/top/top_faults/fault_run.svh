@@ -100,8 +100,10 @@ function automatic gxa_job fault_job(int unsigned index, bit malformed);
   rows_nan += job.nan_rows;
   if (malformed) begin
     descriptors_malformed++;
-    job.corrupt = $urandom_range(DetailOutSize, DetailReserved);
+    job.corrupt = $urandom_range(DetailGroupPooled, DetailReserved);
     if (job.corrupt == DetailScaleAlign) job.d.kv_fmt = KvInt8;
+    // a pooled job needs two heads or more to have a group size above 1
+    if (job.corrupt == DetailGroupPooled && job.d.head_count == 8'd1) job.d.head_count = 8'd2;
   end
   layout_job(job);
   if (job.group_size() > 1) grouped_jobs++;
