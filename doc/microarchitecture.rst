@@ -368,6 +368,15 @@ Each lane's accumulate loop is a two-stage FP32 add with an even and an odd
 partial sum, and the rescale of a tile's first multiply-accumulate is applied
 to the hold register in the cycle before it.
 
+The partial sum is picked by cycle parity. An empty cycle inside a phase adds
+-0 and leaves a partial's bits alone, but an odd run of them would move every
+later token to the other partial and change the fold's rounding. The value
+accumulator therefore holds a mid-phase beat one more cycle after an odd
+stall, so each token lands in the partial of its place in the phase. A row's
+result then depends only on its own query and tiles, never on the stalls
+around it or on its place in a head or pass, which the grouped jobs' copy rule
+relies on.
+
 Results below the smallest FP32 normal are kept in the value path. The lane's
 product and loop add, the rescale (a right shift into the subnormal range,
 rounded to nearest even), the fold adders and the normalizer's multiply all
