@@ -461,6 +461,39 @@ module tb_value_acc;
     other_stalls = '{default: 0};
   endtask
 
+  // The same job drains the same bits with gaps in the probability stream,
+  // drain stalls and late tiles as it does without them.
+  task automatic run_stalled(string name, int tiles_count, int last_tokens, int queries, int dim);
+    int start_errors;
+    int differ;
+    fp32_t steady_bits[int][int];
+    start_errors = errors;
+    steady = 1;
+    run({name, ", steady"}, 1, tiles_count, last_tokens, queries, dim, ModeAttention, -1);
+    steady_bits = drained;
+
+    steady = 0;
+    keep_data = 1;
+    run({name, ", stalled"}, 1, tiles_count, last_tokens, queries, dim, ModeAttention, -1);
+    keep_data = 0;
+
+    differ = 0;
+    for (int q = 0; q < queries; q++) begin
+      for (int d = 0; d < dim; d++) begin
+        if (drained[q][d] !== steady_bits[q][d]) begin
+          differ++;
+          if (differ <= 4)
+            $error("%s: query %0d dim %0d is %h stalled and %h steady", name, q, d, drained[q][d],
+                   steady_bits[q][d]);
+        end
+      end
+    end
+    errors += differ;
+    $display("%s: %0d of %0d words differ between the steady and the stalled run", name, differ,
+             queries * dim);
+    $display("%s: %s", name, errors == start_errors ? "ok" : "FAILED");
+  endtask
+
   // chain: the next job starts in the cycle after this job's last drain beat
   task automatic run(string name, int heads, int tiles_count, int last_tokens, int queries,
                      int dim, mode_e mode, int big_shift_tile, bit chain = 0);
@@ -595,6 +628,9 @@ module tb_value_acc;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+
+    run_stalled("stalled job, three tiles", 3, TileTokens - 3, 2 * QueryLanes - 1, DimLanes);
+    run_stalled("stalled job, one short tile", 1, 5, 2 * QueryLanes, DimLanes);
 
 `ifndef GXA_REDUCED
     run("four groups, three tiles", 1, 3, TileTokens, 32, 128, ModeAttention, -1);
