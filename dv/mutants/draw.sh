@@ -1,14 +1,20 @@
 #!/usr/bin/env bash
-# Usage: draw.sh [-n COUNT] PASSPHRASE [PATH...]
+# Usage: draw.sh [-n COUNT] [-s REV] PASSPHRASE [PATH...]
 set -euo pipefail
 export LC_ALL=C
 
+usage="usage: draw.sh [-n COUNT] [-s REV] PASSPHRASE [PATH...]"
 count=
-if [ "${1:-}" = -n ]; then
-  count=$2
-  shift 2
-fi
-seed=${1:?usage: draw.sh [-n COUNT] PASSPHRASE [PATH...]}
+since=
+while getopts n:s: option; do
+  case $option in
+    n) count=$OPTARG ;;
+    s) since=$OPTARG ;;
+    *) echo "$usage" >&2; exit 1 ;;
+  esac
+done
+shift $((OPTIND - 1))
+seed=${1:?$usage}
 shift
 cd "$(dirname "$0")/../.."
 table=dv/mutants/mutants.tsv
@@ -27,10 +33,15 @@ work=$(mktemp -d)
 trap 'rm -rf "$work"' EXIT
 git archive --format=tar HEAD rtl | tar -xf - -C "$work"
 
+# The package functions hold the pass shape, so a draw over changed lines
+# takes the package too, with the descriptor check's test.
+package=(! -name gxa_pkg.sv)
+[ -z "$since" ] || package=()
+
 # CANDIDATE LINES
 # Lines whose text occurs more than once in their file are left out, so the
 # runner can always find a row's line by its text.
-(cd "$work" && find "${@:-rtl}" -name '*.sv' ! -path 'rtl/assert/*' ! -name gxa_pkg.sv ! -name '*_if.sv' | sort |
+(cd "$work" && find "${@:-rtl}" -name '*.sv' ! -path 'rtl/assert/*' "${package[@]}" ! -name '*_if.sv' | sort |
   while read -r file; do
     awk -v file="$file" '
       { seen[$0]++ }
@@ -41,6 +52,18 @@ git archive --format=tar HEAD rtl | tar -xf - -C "$work"
       END { for (n in line) if (seen[line[n]] == 1) printf "%s\t%d\t%s\n", file, n, line[n] }
     ' "$file"
   done) | sort -t$'\t' -k1,1 -k2,2n > "$work/all"
+
+# CHANGED LINES
+if [ -n "$since" ]; then
+  git diff -U0 "$since" HEAD -- rtl | awk '
+    /^\+\+\+ / { file = substr($2, 3) }
+    /^@@ / {
+      split(substr($3, 2), range, ",")
+      for (n = range[1]; n < range[1] + (2 in range ? range[2] : 1); n++) printf "%s\t%d\n", file, n
+    }' > "$work/changed"
+  awk -F'\t' 'NR == FNR { changed[$1 FS $2] = 1; next } ($1 FS $2) in changed' "$work/changed" "$work/all" > "$work/all.new"
+  mv "$work/all.new" "$work/all"
+fi
 
 words='state|valid|ready|count|cnt|ptr|head|tail|index|idx|pending|busy|full|empty|done|last|credit|slot|seq|issue|grant|start|flush'
 grep -P "\t.*($words)" "$work/all" > "$work/control" || true
@@ -64,6 +87,7 @@ tests = {
     "gxa_irq": "csr", "gxa_ring_ctrl": "csr", "gxa_scale_buf": "dequant",
     "gxa_tile_half": "tile_buf", "gxa_csa_tree": "sum_tree", "gxa_fp32_add": "fp32_arith",
     "gxa_fp32_mul": "fp32_arith", "gxa_req_arb": "sequencer", "gxa_top": "top_shapes",
+    "gxa_pkg": "desc_check",
 }
 
 def unit_of(path):
