@@ -42,6 +42,15 @@ awk -F'\t' '
     exit failed
   }' "$tables/mutants.tsv" "$tables/waived.tsv" "$tables/equivalent.tsv" || exit 1
 
+# A package is not a module, so a row in it must pass the front end of the
+# whole design.
+module_of() {
+  local module
+  module=$(basename -s .sv "$1")
+  [ "$module" != gxa_pkg ] || module=gxa_top
+  echo "$module"
+}
+
 throttle() { while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do wait -n; done; }
 
 # BASELINE
@@ -52,7 +61,7 @@ for test in $(rows mutants.tsv | cut -f9 | sort -u); do
   (make -C "$work/clean" TEST_TIMEOUT="$limit" "test-$test" > "$work/clean/test-$test.log" 2>&1
     grep -qx PASS "$work/clean/build/test/$test.status" || echo "baseline: test $test fails" >> "$work/baseline") &
 done
-for module in $(rows mutants.tsv | cut -f4 | xargs -n1 basename -s .sv | sort -u); do
+for module in $(rows mutants.tsv | cut -f4 | while read -r file; do module_of "$file"; done | sort -u); do
   throttle
   (timeout "$limit" make -C "$work/clean" "mutant-front-$module" > "$work/clean/front-$module.log" 2>&1 ||
     echo "baseline: front end refuses $module" >> "$work/baseline") &
@@ -126,7 +135,7 @@ run_row() {
   old=$(cut -f7 <<< "$row")
   new=$(cut -f8 <<< "$row")
   test=$(cut -f9 <<< "$row")
-  module=$(basename -s .sv "$file")
+  module=$(module_of "$file")
 
   unpack "$copy"
   if ! where=$(apply "$copy/$file" "$line" "$old" "$new"); then
