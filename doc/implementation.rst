@@ -190,6 +190,10 @@ the reduced size and is laid out there, because no package size shrinks it
 Results
 -------
 
+Rows marked (1.1) were measured on the release 1.1 tree, which adds
+grouped-query attention, and were run again through every step of the flow.
+The other rows are from the release 1.0 tree.
+
 Synthesis at the slow corner, 2.5 ns, of each block at the size it is laid
 out at. Cells include the RAM macros.
 
@@ -203,12 +207,12 @@ out at. Cells include the RAM macros.
      - slack, estimate (ps)
      - slack, ideal clocks (ps)
      - make target
-   * - gxa_csr
-     - 1,622
+   * - gxa_csr (1.1)
+     - 1,656
      - 345
      - 0
-     - +729
-     - 631.4
+     - +872
+     - 774.6
      - ``make pnr-gxa_csr``
    * - gxa_irq
      - 9
@@ -238,12 +242,12 @@ out at. Cells include the RAM macros.
      - +523
      - 766.7
      - ``make pnr-gxa_desc_fetch``
-   * - gxa_desc_check
-     - 7,347
-     - 2,181
+   * - gxa_desc_check (1.1)
+     - 7,879
+     - 2,223
      - 0
-     - +206
-     - 69.9
+     - +209
+     - 119.1
      - ``make pnr-gxa_desc_check``
    * - gxa_write_master
      - 15,837
@@ -430,11 +434,11 @@ the proof took it as a free value (``dont_care``).
      - equivalence
      - reset from X
      - make target
-   * - gxa_csr
-     - 1035.9
-     - 29.3
-     - 1539.4
-     - 25.3
+   * - gxa_csr (1.1)
+     - 953.8
+     - 30.4
+     - 1486.1
+     - 26.1
      - 0
      - 0
      - equivalent, dont_care
@@ -480,11 +484,11 @@ the proof took it as a free value (``dont_care``).
      - equivalent
      - known
      - ``make pnr-gxa_desc_fetch``
-   * - gxa_desc_check
-     - 620.5
-     - 81.2
-     - 1375.5
-     - 35.4
+   * - gxa_desc_check (1.1)
+     - 592.9
+     - 64.9
+     - 1397.1
+     - 32.6
      - 0
      - 0
      - equivalent
