@@ -15,6 +15,7 @@ int unsigned rows_nan = 0;
 int unsigned descriptors_malformed = 0;
 int unsigned beats_erred = 0;
 int unsigned beats_unanswered = 0;
+int unsigned grouped_jobs = 0;  // G above 1, malformed ones included
 
 // Optional faults beside the required ones, 0 in the required run: SLVERR and
 // DECERR beats, each at error_ppm, and beats never answered in time, which end
@@ -48,7 +49,7 @@ function automatic void poison_beats(gxa_job job, longint unsigned base, int uns
 endfunction
 
 // Poisons beats of the queries, the list, the INT8 scale vectors and every
-// row the job reads.
+// row of every key/value head the job reads.
 function automatic void sprinkle_poison(gxa_job job);
   int unsigned beats_per_row = (job.footprint() + 63) / 64;
   int unsigned scale_beats = (4 * job.d.chunk_len + 63) / 64;
@@ -58,7 +59,7 @@ function automatic void sprinkle_poison(gxa_job job);
   poison_beats(job, job.d.nbr_base, (job.d.nbr_count + 7) / 8);
   for (int n = 0; n < job.d.nbr_count; n++) begin
     if (job.nbr_index[n] >= job.table_chunks) continue;
-    for (int h = 0; h < job.d.head_count; h++) begin
+    for (int h = 0; h < job.kv_heads(); h++) begin
       if (job.d.kv_fmt == KvInt8) begin
         if (job.d.mode == ModeAttention)
           poison_beats(job, row_addr(job, job.nbr_index[n], h, 0, 0) + job.d.kscale_offset,
@@ -93,9 +94,9 @@ function automatic gxa_job fault_job(int unsigned index, bit malformed);
       job.nbr_index.push_back($urandom_range(job.table_chunks - 1));
     end
   end
-  for (int r = 0; r < 2 * job.d.head_count * job.d.nbr_count * job.d.chunk_len; r++)
+  for (int r = 0; r < 2 * job.kv_heads() * job.d.nbr_count * job.d.chunk_len; r++)
   if (chance(NanRowPpm)) job.nan_rows++;
-  rows_drawn += 2 * job.d.head_count * job.d.nbr_count * job.d.chunk_len;
+  rows_drawn += 2 * job.kv_heads() * job.d.nbr_count * job.d.chunk_len;
   rows_nan += job.nan_rows;
   if (malformed) begin
     descriptors_malformed++;
@@ -103,6 +104,7 @@ function automatic gxa_job fault_job(int unsigned index, bit malformed);
     if (job.corrupt == DetailScaleAlign) job.d.kv_fmt = KvInt8;
   end
   layout_job(job);
+  if (job.group_size() > 1) grouped_jobs++;
   if (job.corrupt == 0) sprinkle_poison(job);
   poison_descriptor(job, index);
   return job;
@@ -192,7 +194,7 @@ task automatic fault_run(string name, int unsigned default_jobs);
     if (i % 200 == 199) $display("cycle %0d: %0d jobs checked, %0d errors", cycle, i + 1, errors);
   end
 
-  $display("%0d jobs in %0d cycles", jobs_total, cycle);
+  $display("%0d jobs in %0d cycles, %0d of them grouped", jobs_total, cycle, grouped_jobs);
   final_checks();
   report_statuses();
   $display("planted: %0d of %0d indices out of bound, %0d of %0d beats poisoned", indices_out,
