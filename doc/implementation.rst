@@ -42,8 +42,9 @@ an answer, fails.
 
 Synthesis reports a second timing figure, with ideal clocks and wire loads by
 fan-out, and we list its endpoints below zero. It does not judge the block,
-because it comes out far below the routed slack (``gxa_gather``: -294.2 ps
-there, +41.2 ps WC setup after routing).
+because it comes out far below the routed slack (``gxa_gather`` on the
+release 1.1 tree: -298.7 ps there, +29.7 ps WC setup after routing, both from
+``make pnr-gxa_gather``).
 
 Synthesis copies the RTL it read next to its netlist, and the equivalence
 check proves the routed netlist against that copy. The proof starts from two
@@ -174,25 +175,26 @@ Layout list
      - smaller reduced
      - ``make pnr-small-gxa_tile_buf``
 
-The tile buffer has 51,506 cells at full size. Its reduced build is larger
-still (69,160 cells), because tiles of eight tokens fall under the 4,096 bits
-that go to a macro and are built from flops, so it is laid out at the smaller
-reduced size. The score array had 65,656 cells at the reduced size and
-65,529 at the smaller one, in synthesis of the same RTL. Its size follows the
-query and dimension lanes, which the smaller size keeps, so it is laid out at
-the reduced size above the 40,000 cells. The softmax has 106,802 cells at full
-size and 29,460 at the reduced size. The normalizer has 50,793 cells at full
-size and 49,969 at the reduced size (``make synth-reduced-gxa_normalizer``),
-so it is laid out at full size. The value accumulator has 316,182 cells at
-the reduced size and is laid out there, because no package size shrinks it
-(see open items).
+The sizes were chosen by synthesis of the release 1.0 tree, and the figures in
+this paragraph come from it. The tile buffer had 51,506 cells at full size.
+Its reduced build is larger still (69,160 cells), because tiles of eight
+tokens fall under the 4,096 bits that go to a macro and are built from flops,
+so it is laid out at the smaller reduced size. The score array had 65,656
+cells at the reduced size and 65,529 at the smaller one, in synthesis of the
+same RTL. Its size follows the query and dimension lanes, which the smaller
+size keeps, so it is laid out at the reduced size above the 40,000 cells. The
+softmax had 106,802 cells at full size and 29,460 at the reduced size. The
+normalizer had 50,793 cells at full size and 49,969 at the reduced size
+(``make synth-reduced-gxa_normalizer``), so it is laid out at full size. The
+value accumulator had 316,182 cells at the reduced size and is laid out there,
+because no package size shrinks it (see open items).
 
 Results
 -------
 
 Rows marked (1.1) were measured on the release 1.1 tree, which adds
-grouped-query attention, and were run again through every step of the flow.
-The other rows are from the release 1.0 tree.
+grouped-query attention, by the make target in the row. The other rows are
+from the release 1.0 tree.
 
 Synthesis at the slow corner, 2.5 ns, of each block at the size it is laid
 out at. Cells include the RAM macros.
@@ -263,14 +265,14 @@ out at. Cells include the RAM macros.
      - +3
      - -948.2
      - ``make pnr-gxa_read_port``
-   * - gxa_gather
-     - 31,395
-     - 6,729
+   * - gxa_gather (1.1)
+     - 31,482
+     - 6,739
      - 0
-     - +1
-     - -294.2
+     - +2
+     - -298.7
      - ``make pnr-gxa_gather``
-   * - gxa_query_buf
+   * - gxa_query_buf (1.1)
      - 11,700
      - 2,283
      - 8
@@ -284,12 +286,12 @@ out at. Cells include the RAM macros.
      - +167
      - 430.5
      - ``make pnr-gxa_dequant``
-   * - gxa_sequencer
-     - 3,433
-     - 1,049
+   * - gxa_sequencer (1.1)
+     - 3,505
+     - 1,076
      - 0
-     - +841
-     - 768.0
+     - +933
+     - 1039.3
      - ``make pnr-gxa_sequencer``
    * - gxa_beat_demux
      - 2,201
@@ -298,12 +300,12 @@ out at. Cells include the RAM macros.
      - +1192
      - 1289.3
      - ``make pnr-gxa_beat_demux``
-   * - gxa_normalizer
-     - 50,793
-     - 5,018
+   * - gxa_normalizer (1.1)
+     - 50,499
+     - 5,019
      - 0
-     - +2
-     - -265.8
+     - +1
+     - -354.2
      - ``make pnr-gxa_normalizer``
    * - gxa_value_lane
      - 3,412
@@ -319,26 +321,26 @@ out at. Cells include the RAM macros.
      - +502
      - 572.5
      - ``make pnr-small-gxa_tile_buf``
-   * - gxa_softmax (reduced)
-     - 29,460
+   * - gxa_softmax (reduced, 1.1)
+     - 29,221
      - 5,156
      - 0
-     - +2
-     - -171.0
+     - +7
+     - -139.7
      - ``make pnr-reduced-gxa_softmax``
-   * - gxa_score_array (reduced)
-     - 65,579
+   * - gxa_score_array (reduced, 1.1)
+     - 65,586
      - 12,262
      - 0
-     - +0
-     - -231.4
+     - +17
+     - -177.2
      - ``make pnr-reduced-gxa_score_array``
-   * - gxa_value_acc (reduced)
-     - 316,182
-     - 34,610
+   * - gxa_value_acc (reduced, 1.1)
+     - 317,850
+     - 34,612
      - 0
-     - +3
-     - -389.2
+     - +9
+     - -394.9
      - ``make pnr-reduced-gxa_value_acc``
 
 Full-size synthesis of the engine and of the two largest units, at the slow
@@ -357,12 +359,12 @@ multiplies were split), and a margin above that spread is what we ask of them.
      - slack, estimate (ps)
      - slack, ideal clocks (ps)
      - make target
-   * - gxa_top (full)
-     - 5,434,760
-     - 545,603
+   * - gxa_top (full, 1.1)
+     - 5,382,904
+     - 545,801
      - 131
-     - +100
-     - -1547.7
+     - +102
+     - -1387.1
      - ``make synth``
    * - gxa_score_array (full)
      - 863,524
@@ -514,17 +516,17 @@ the proof took it as a free value (``dont_care``).
      - equivalent, dont_care
      - known
      - ``make pnr-gxa_read_port``
-   * - gxa_gather
-     - 41.2
-     - 65.0
-     - 909.4
-     - 29.0
+   * - gxa_gather (1.1)
+     - 29.7
+     - 68.8
+     - 846.5
+     - 31.2
      - 0
      - 0
      - equivalent, dont_care
      - known
      - ``make pnr-gxa_gather``
-   * - gxa_query_buf
+   * - gxa_query_buf (1.1)
      - 700.3
      - 81.0
      - 1388.5
@@ -544,11 +546,11 @@ the proof took it as a free value (``dont_care``).
      - equivalent
      - known
      - ``make pnr-gxa_dequant``
-   * - gxa_sequencer
-     - 1137.2
-     - 40.2
-     - 1322.3
-     - 26.9
+   * - gxa_sequencer (1.1)
+     - 1140.7
+     - 39.8
+     - 1336.5
+     - 25.5
      - 0
      - 0
      - equivalent, dont_care
@@ -564,10 +566,10 @@ the proof took it as a free value (``dont_care``).
      - equivalent
      - known
      - ``make pnr-gxa_beat_demux``
-   * - gxa_normalizer
-     - 33.9
-     - 66.8
-     - 1044.8
+   * - gxa_normalizer (1.1)
+     - 31.3
+     - 71.6
+     - 1050.2
      - 30.1
      - 0
      - 0
@@ -594,31 +596,31 @@ the proof took it as a free value (``dont_care``).
      - equivalent
      - known
      - ``make pnr-small-gxa_tile_buf``
-   * - gxa_softmax (reduced)
-     - 226.5
-     - 66.5
-     - 1251.3
-     - 24.4
+   * - gxa_softmax (reduced, 1.1)
+     - 202.8
+     - 64.6
+     - 1241.8
+     - 25.8
      - 0
      - 0
      - equivalent, dont_care
      - known
      - ``make pnr-reduced-gxa_softmax``
-   * - gxa_score_array (reduced)
-     - 169.4
-     - 58.6
-     - 1192.7
-     - 24.5
+   * - gxa_score_array (reduced, 1.1)
+     - 206.2
+     - 62.3
+     - 1062.9
+     - 26.5
      - 0
      - 0
      - equivalent, dont_care
      - known
      - ``make pnr-reduced-gxa_score_array``
-   * - gxa_value_acc (reduced)
-     - 72.8
-     - 55.3
-     - 928.1
-     - 23.3
+   * - gxa_value_acc (reduced, 1.1)
+     - 63.2
+     - 45.1
+     - 880.3
+     - 19.4
      - 0
      - 0
      - equivalent, dont_care
@@ -647,7 +649,7 @@ output against the reference model in its reduced mode.
      - cycles
      - result
      - make target
-   * - reduced ``gxa_top``, 695,559 cells, 111,556 registers, 32
+   * - reduced ``gxa_top`` (1.1), 682,924 cells, 111,621 registers, 32
        fakeregfile_64x64 and 0 fakeram macros
      - BF16, 2 queries, 2 heads, d 32, 2 neighbors of 8 tokens
      - 254
@@ -655,7 +657,7 @@ output against the reference model in its reduced mode.
      - ``make gate-top``
    * -
      - FP32 output, 3 queries, 1 head, d 32, 3 neighbors of 5 tokens
-     - 204
+     - 205
      - status 0, 96 elements match
      - ``make gate-top``
 
@@ -668,13 +670,13 @@ Open items
 These are failures, gaps or weaknesses, each with its cause. None of them is
 waived.
 
-- ``gxa_value_acc`` is laid out at the reduced size with 316,182 cells, about
+- ``gxa_value_acc`` is laid out at the reduced size with 317,850 cells, about
   eight times the 40,000 cells that layout runs are sized for. No package size
   shrinks it, because it needs at least 32 dimension lanes (32 FP32 values a
   RAM row) and two query lanes, which make the 64 lanes of the reduced build.
   The run passed every step, with the setup margin given under Layout
   settings.
-- The score array is laid out at 65,579 cells, above the 40,000 cells that
+- The score array is laid out at 65,586 cells, above the 40,000 cells that
   layout runs are sized for, because no package size shrinks it (see Layout
   list).
 - The normalizer is laid out at full size, above the 40,000 cells that
@@ -687,3 +689,16 @@ waived.
   levels), the largest of any block, and we have not looked into the cause.
   A port clock that follows the tree would need a latency for each corner,
   which one constraint file cannot give.
+- ``make synth`` builds every value lane and sum tree once, and its layout
+  estimate then times each module on its own, with a share of the period at
+  the module ports. The slack of a path that crosses into or out of a value
+  lane or a sum tree is not known, so the +102 ps of the release 1.1 engine
+  holds for paths inside one module. The estimate's latest border path leaves
+  the last register of a sum tree (``sum``) 49.4 ps after its share of the
+  period.
+- The full-size score array and value accumulator were not synthesized again
+  on the release 1.1 tree (``make synth-gxa_score_array``,
+  ``make synth-gxa_value_acc``), although the RTL of both changed. Their
+  full-size rows are from release 1.0.
+- Both jobs of the gate-level top-level test have a group size of 1, so no
+  grouped job has run on a netlist.
