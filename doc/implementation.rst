@@ -251,12 +251,12 @@ out at. Cells include the RAM macros.
      - +209
      - 119.1
      - ``make pnr-gxa_desc_check``
-   * - gxa_write_master
-     - 15,837
+   * - gxa_write_master (1.1)
+     - 15,753
      - 4,169
      - 16
-     - +13
-     - -68.3
+     - +5
+     - -111.7
      - ``make pnr-gxa_write_master``
    * - gxa_read_port
      - 35,643
@@ -279,12 +279,12 @@ out at. Cells include the RAM macros.
      - +114
      - 827.4
      - ``make pnr-gxa_query_buf``
-   * - gxa_dequant
-     - 11,394
+   * - gxa_dequant (1.1)
+     - 11,405
      - 2,113
      - 2
-     - +167
-     - 430.5
+     - +11
+     - 389.8
      - ``make pnr-gxa_dequant``
    * - gxa_sequencer (1.1)
      - 3,505
@@ -496,11 +496,11 @@ the proof took it as a free value (``dont_care``).
      - equivalent
      - known
      - ``make pnr-gxa_desc_check``
-   * - gxa_write_master
-     - 129.9
-     - 75.8
-     - 1047.9
-     - 18.0
+   * - gxa_write_master (1.1)
+     - 45.8
+     - 76.2
+     - 1004.1
+     - 23.7
      - 0
      - 0
      - equivalent
@@ -536,11 +536,11 @@ the proof took it as a free value (``dont_care``).
      - equivalent
      - known
      - ``make pnr-gxa_query_buf``
-   * - gxa_dequant
-     - 1325.1
-     - 52.9
-     - 1442.2
-     - 13.7
+   * - gxa_dequant (1.1)
+     - 1268.6
+     - 65.5
+     - 1439.2
+     - 27.0
      - 0
      - 0
      - equivalent
