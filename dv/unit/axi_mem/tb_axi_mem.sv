@@ -474,7 +474,8 @@ module tb_axi_mem;
       longint unsigned taken = 0;
       for (int p = 0; p < Ports; p++) begin
         for (longint unsigned a = ReadBase; a < ReadBase + 16 * 4096; a += 64) begin
-          int unsigned want = taken_at[p].exists(a) ? taken_at[p][a] : 0;
+          int unsigned want;  // static in this block, so set on every pass
+          want = taken_at[p].exists(a) ? taken_at[p][a] : 0;
           taken += want;
           if (u_mem.reads_of_beat(a, p) != want)
             fail($sformatf("port %0d: %0d reads counted at %h, %0d taken", p,
