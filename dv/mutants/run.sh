@@ -33,7 +33,9 @@ awk -F'\t' '
     row[$1] = 1
     next
   }
-  NF != 2 || $2 == "" || !($1 in row) || $1 in listed { bad("needs a row of the table and a reason") }
+  NF < 2 || NF > (FILENAME ~ /equivalent.tsv$/ ? 3 : 2) || $2 == "" || !($1 in row) || $1 in listed {
+    bad("needs a row of the table and a reason")
+  }
   { listed[$1] = 1 }
   FILENAME ~ /waived.tsv$/ { waived++ }
   END {
@@ -102,32 +104,73 @@ flat() {
   done < "$1/$2"
 }
 
+# A recode setting names a register and the codes it swaps, such as
+# state:101=110,110=101. Every other code keeps its value, so the listed codes
+# must be a permutation of themselves.
+encoding() {
+  awk -v setting="$1" 'BEGIN {
+    split(setting, part, ":")
+    count = split(part[2], pairs, ",")
+    for (i = 1; i <= count; i++) {
+      split(pairs[i], codes, "=")
+      to[codes[1]] = codes[2]
+      from[codes[2]] = codes[1]
+      width = length(codes[1])
+    }
+    for (code in to) if (!(code in from)) exit 1
+    for (code in from) if (!(code in to)) exit 1
+    print ".fsm gold " part[1]
+    for (value = 0; value < 2 ^ width; value++) {
+      bits = ""
+      for (bit = width - 1; bit >= 0; bit--) bits = bits (int(value / 2 ^ bit) % 2)
+      print ".map " bits " " (bits in to ? to[bits] : bits)
+    }
+  }'
+}
+
+# The proof is an induction over the registers of the two flattened modules,
+# matched by name, so it holds from reset and is not bounded.
 prove() {
-  local copy=$1 module=$2
-  mkdir -p "$copy/eqy"
-  flat "$work/clean" rtl/gxa.f > "$copy/eqy/gold.f"
-  flat "$copy" rtl/gxa.f > "$copy/eqy/gate.f"
-  cat > "$copy/eqy/$module.eqy" << EOF
-[gold]
-read_slang --allow-toplevel-iface-ports --top $module -f $copy/eqy/gold.f
-prep -top $module
+  local copy=$1 module=$2 settings=$3 defines="" encfile="" setting side
+  mkdir -p "$copy/equiv"
+  for setting in $settings; do
+    case $setting in
+      define=?*) defines="$defines -D${setting#define=}" ;;
+      recode=?*:?*)
+        encfile=$copy/equiv/encoding
+        encoding "${setting#recode=}" > "$encfile" || { echo "recode $setting is no permutation" > "$copy/equiv/equiv.log"; return 1; }
+        ;;
+      *) echo "unknown setting $setting" > "$copy/equiv/equiv.log"; return 1 ;;
+    esac
+  done
 
-[gate]
-read_slang --allow-toplevel-iface-ports --top $module -f $copy/eqy/gate.f
-prep -top $module
-
-[strategy sby]
-use sby
-depth 2
-engine smtbmc bitwuzla
+  flat "$work/clean" rtl/gxa.f > "$copy/equiv/gold.f"
+  flat "$copy" rtl/gxa.f > "$copy/equiv/gate.f"
+  for side in gold gate; do
+    cat << EOF
+read_slang$defines --allow-toplevel-iface-ports --top $module -f $copy/equiv/$side.f
+prep -top $module -flatten
+memory_map; async2sync; opt_clean
+rename $module $side
+design -stash $side
 EOF
-  (cd "$copy/eqy" && timeout "$limit" eqy -f -j 1 -d work "$module.eqy") > "$copy/eqy/eqy.log" 2>&1 &&
-    grep -q "Successfully proved designs equivalent" "$copy/eqy/eqy.log"
+  done > "$copy/equiv/$module.ys"
+  cat >> "$copy/equiv/$module.ys" << EOF
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+equiv_make ${encfile:+-encfile $encfile} gold gate equiv
+hierarchy -top equiv
+equiv_simple -seq 2
+equiv_induct -seq 2
+equiv_status -assert
+EOF
+  timeout "$limit" yosys -ql "$copy/equiv/equiv.log" "$copy/equiv/$module.ys" > /dev/null 2>&1 &&
+    grep -q "Equivalence successfully proven" "$copy/equiv/equiv.log"
 }
 
 # ONE ROW
 run_row() {
-  local id=$1 copy=$work/$1 row kind file line old new test module where note="" result="" rc
+  local id=$1 copy=$work/$1 row kind file line old new test module where settings note="" result="" rc
   row=$(rows mutants.tsv | awk -F'\t' -v id="$id" '$1 == id')
   kind=$(cut -f2 <<< "$row")
   file=$(cut -f4 <<< "$row")
@@ -170,7 +213,12 @@ run_row() {
   fi
 
   if [ "$result" = survived ] && listed equivalent.tsv "$id"; then
-    if prove "$copy" "$module"; then result=equivalent note="${note}eqy proof passed"; else result=unproved note="${note}log $copy/eqy/eqy.log"; fi
+    settings=$(rows equivalent.tsv | awk -F'\t' -v id="$id" '$1 == id { print $3 }')
+    if prove "$copy" "$module" "$settings"; then
+      result=equivalent note="${note}proof passed${settings:+ ($settings)}"
+    else
+      result=unproved note="${note}log $copy/equiv/equiv.log"
+    fi
   elif [ "$result" = survived ] && listed waived.tsv "$id"; then
     result=waived note="${note}waived.tsv"
   elif listed waived.tsv "$id" || listed equivalent.tsv "$id"; then
