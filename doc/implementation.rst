@@ -366,19 +366,19 @@ multiplies were split), and a margin above that spread is what we ask of them.
      - +102
      - -1387.1
      - ``make synth``
-   * - gxa_score_array (full)
-     - 863,524
+   * - gxa_score_array (full, 1.1)
+     - 863,620
      - 153,108
      - 0
-     - +24
+     - +14
      - -383.7
      - ``make synth-gxa_score_array``
-   * - gxa_value_acc (full)
-     - 4,133,997
-     - 317,934
+   * - gxa_value_acc (full, 1.1)
+     - 4,157,201
+     - 317,939
      - 4
      - +156
-     - -706.5
+     - -766.3
      - ``make synth-gxa_value_acc``
 
 These three are built at medium effort, with the value lane and the sum tree
@@ -394,7 +394,7 @@ p x v, the value accumulator's value x scale, and the score array's factor and
 dot x factor. The engine's latest path by the estimate now runs out of a sum
 tree's last register.
 
-The score array meets the clock by 24 ps only. Synthesis spends spare time on
+The score array meets the clock by 14 ps only (24 ps in release 1.0). Synthesis spends spare time on
 area, so every long stage of the block ends a few ps inside its aim, and the
 standalone build is timed with longer wires than the engine. We also split its
 multiplies into three stages (two 24 x 12 partial products, then their sum,
@@ -696,9 +696,5 @@ waived.
   holds for paths inside one module. The estimate's latest border path leaves
   the last register of a sum tree (``sum``) 49.4 ps after its share of the
   period.
-- The full-size score array and value accumulator were not synthesized again
-  on the release 1.1 tree (``make synth-gxa_score_array``,
-  ``make synth-gxa_value_acc``), although the RTL of both changed. Their
-  full-size rows are from release 1.0.
 - Both jobs of the gate-level top-level test have a group size of 1, so no
   grouped job has run on a netlist.
