@@ -22,7 +22,8 @@ Every figure comes from the full-size build. The longest top-level runs
 (``COVERAGE_SKIP`` in the Makefile: the limit, utilization, random and
 fault-slice tests) measure figures and run in the simulator only. Left out,
 they lower the totals by less than 0.3%, and they would double the coverage
-run on two cores. ``top_smoke`` is a unit test with a full-size model of its
+run on two cores. ``top_gqa_reduced`` is left out as well, because it runs the
+reduced build, which the shared full-size build cannot hold. ``top_smoke`` is a unit test with a full-size model of its
 own, so it is built on its own. A file that holds only instances and wires
 (``dv/coverage_no_points.tsv``, each with its reason) has no point that
 Verilator counts, so it passes when a built model has read it. Each unit test
