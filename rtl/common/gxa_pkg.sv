@@ -442,13 +442,17 @@ package gxa_pkg;
     return quotient;
   endfunction
 
-  // the descriptor with its pass shape filled in
-  function automatic desc_t with_pass_shape(desc_t d);
-    d.pass_heads = pass_heads_of(d.group_size_m1, d.query_count);
-    d.pass_rows = 8'(d.pass_heads * d.query_count);
-    d.pass_count = exact_quotient(d.head_count[4:0], d.pass_heads);
-    d.group_passes = exact_quotient(5'(d.group_size_m1) + 5'd1, d.pass_heads);
+  // the descriptor with the pass shape of a given pass_heads filled in
+  function automatic desc_t fill_pass_shape(desc_t d, logic [4:0] pass_heads);
+    d.pass_heads = pass_heads;
+    d.pass_rows = 8'(pass_heads * d.query_count);
+    d.pass_count = exact_quotient(d.head_count[4:0], pass_heads);
+    d.group_passes = exact_quotient(5'(d.group_size_m1) + 5'd1, pass_heads);
     return d;
+  endfunction
+
+  function automatic desc_t with_pass_shape(desc_t d);
+    return fill_pass_shape(d, pass_heads_of(d.group_size_m1, d.query_count));
   endfunction
 
   function automatic logic fp32_is_finite(fp32_t value);

@@ -232,13 +232,7 @@ module gxa_desc_check
   end
 
   // pass shape, used only by jobs that pass
-  always_comb begin
-    shaped_desc              = flags_desc;
-    shaped_desc.pass_heads   = flags_pass_heads;
-    shaped_desc.pass_rows    = 8'(flags_pass_heads * flags_desc.query_count);
-    shaped_desc.pass_count   = exact_quotient(flags_desc.head_count[4:0], flags_pass_heads);
-    shaped_desc.group_passes = exact_quotient(5'(flags_desc.group_size_m1) + 5'd1, flags_pass_heads);
-  end
+  assign shaped_desc = fill_pass_shape(flags_desc, flags_pass_heads);
 
   desc_t                  out_desc;
   logic    [        31:0] out_seq;
